@@ -1,0 +1,49 @@
+# Olot-GNSS build, lint, elaboration and tests
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+BUILD  ?= build
+T      ?=
+SEED   ?= 1
+VERILATOR ?= verilator
+YOSYS  ?= yosys
+SLANG  ?= slang
+
+# Shipped builds as top:filelist
+BUILDS ?= \
+  olt_ram_1p:rtl/common.f \
+  olt_ram_1r1w:rtl/common.f \
+  olt_sync_2ff:rtl/common.f \
+  olt_rst_sync:rtl/common.f
+
+ELAB_TOPS ?= $(BUILDS)
+
+.PHONY: all lint elab test sim clean
+
+all: lint elab test
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  top=$${b%%:*}; f=$${b#*:}; \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $$f --top-module $$top; \
+	  echo "lint: slang $$top"; \
+	  $(SLANG) -q -f $$f --top $$top; \
+	done
+
+elab:
+	@set -e; mkdir -p $(BUILD)/elab; for b in $(ELAB_TOPS); do \
+	  top=$${b%%:*}; f=$${b#*:}; \
+	  echo "elab: yosys $$top"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log -p "read_slang -DSYNTHESIS -f $$f --top $$top; \
+	    hierarchy -check -top $$top; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	    check -assert -noinit"; \
+	done
+
+test:
+	@python3 dv/run_tests.py --build $(BUILD) $(if $(T),--test $(T)) --seed $(SEED)
+
+clean:
+	rm -rf $(BUILD)

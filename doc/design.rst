@@ -1,0 +1,139 @@
+Olot-GNSS design guide
+======================
+
+This guide describes how Olot-GNSS is built: its units, the signals between
+them, the pipelines and the slot schedule, and the budgets behind the
+targets. What is visible at the ports and registers is specified in
+``interface.rst``; this guide explains how the RTL delivers it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Unit
+     - Count
+     - Job
+   * - ``olt_regs``
+     - 1
+     - APB4 subordinate, address decode to the units' register ports,
+       interrupt status, soft resets
+   * - ``olt_time``
+     - 1
+     - Frame lock to band 0, strobe alignment and slips, 64-bit sample
+       count, measurement epoch, PPS, time mark
+   * - ``olt_dfe``
+     - 2
+     - DC removal, AGC histogram, pulse blanker, two adaptive notches,
+       requantization to 3-bit I/Q
+   * - ``olt_ctx``
+     - 1
+     - Eight lanes of 12 slots: context store, shadow descriptors, start,
+       commit and stop, update merge, dump queue, measurement latch
+   * - ``olt_code``
+     - 8
+     - Per-lane code generator, chip history and tap selection
+   * - ``olt_corr``
+     - 8
+     - Per-lane carrier NCO, wipe-off and five complex accumulators
+   * - ``olt_codemem``
+     - 1
+     - Code SRAM and its arbiter for the lanes, acquisition and APB
+   * - ``olt_loop``
+     - 1
+     - CORDIC discriminators, carrier and code loops, lock detectors, C/N0,
+       dump records
+   * - ``olt_dma``
+     - 1
+     - Dump and measurement rings over AXI4, staging RAM, interrupt
+       coalescing
+   * - ``olt_acqbuf``, ``olt_acq``, ``olt_peak``
+     - 1 each
+     - Snapshot capture, 1,024-cell search, peak detection and hand-off
+
+Signals between units
+---------------------
+
+The types are defined in ``rtl/olt_pkg.sv`` and the wiring in
+``rtl/olt_top.sv``.
+
+Register ports
+~~~~~~~~~~~~~~
+
+``olt_regs`` forwards each APB access to the unit that owns the address as
+an ``olt_csr_req_t``. The request stays valid, with the full byte address,
+until the unit returns ``ready`` for one cycle together with ``rdata`` and
+``err``. A unit answers within 64 cycles. ``err`` makes the APB transfer
+end with ``PSLVERR``; the unit must then have changed nothing. Each soft
+reset is a one-cycle ``srst_req`` pulse; the unit raises ``srst_busy`` from
+the next cycle until the reset has ended, and ``olt_regs`` stalls accesses
+to the unit's range while the bit is pending or busy. Interrupt events are
+one-cycle pulses into ``IRQ_STATUS``.
+
+Frame and slot
+~~~~~~~~~~~~~~
+
+``olt_time`` locks its slot counter to band 0 and presents each frame's raw
+samples (``raw_valid``, ``raw_sample``) 12 cycles after the frame's band-0
+strobe, a zero sample for a band without a strobe. Each ``olt_dfe`` returns
+its 3-bit sample with ``sample_valid`` at most 10 cycles later. ``olt_time``
+then presents ``frame`` (sample count, both bands' samples, epoch flag) 24
+cycles after the band-0 strobe and holds it for 12 cycles, with ``slot``
+counting 0 to 11 from that cycle. The lane reads the context of slot ``s``
+in the cycle where ``slot`` equals ``s``.
+
+Code SRAM ports
+~~~~~~~~~~~~~~~
+
+Each lane has an ``olt_code_req_t`` port with a ready: a request is taken
+in a cycle where both ``valid`` and ``ready`` are high. The response comes
+back later on ``olt_code_rsp_t`` with the request's tag (the slot), in
+request order for that lane. Acquisition has the same kind of port.
+
+Dumps, updates and records
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``olt_ctx`` offers dumps to ``olt_loop`` as a valid and ready stream of
+``olt_dump_t`` in the order the channels dumped. ``olt_loop`` accepts one at
+least every 8 cycles and answers each with one ``olt_update_t`` pulse, which
+``olt_ctx`` always accepts. ``olt_loop`` offers each dump record to
+``olt_dma`` for one cycle with ``rec_valid``; if ``rec_ready`` (the staging
+RAM has room) is low in that cycle, the record is dropped and counted.
+
+Measurement latch
+~~~~~~~~~~~~~~~~~
+
+``olt_ctx`` raises ``meas_valid`` when the latch holds an epoch and keeps
+the header on ``meas_hdr``. ``olt_dma`` reads entry ``meas_rd_idx`` with
+``meas_rd_en`` and gets it on ``meas_rd_data`` in the next cycle. A one-cycle
+``meas_release`` frees the latch; ``meas_valid`` falls in the next cycle.
+
+Hand-off
+~~~~~~~~
+
+``olt_peak`` presents an ``olt_handoff_req_t`` and holds it until
+``olt_ctx`` returns ``done`` for one cycle, with ``ok`` and the channel
+chosen, or ``ok`` low when no pooled idle channel was free.
+
+Test probe
+~~~~~~~~~~
+
+``olt_ctx`` drives an internal signal ``merge_probe`` of type
+``olt_merge_probe_t``: valid for one cycle per merged update, with the
+channel and the sample count of the frame whose slot merged it. The top-level
+testbench reads it to build the dump-to-update latency histogram. It has no
+effect on the design.
+
+.. include:: design/tracking.rst
+
+.. include:: design/loop.rst
+
+.. include:: design/dma.rst
+
+.. include:: design/frontend.rst
+
+.. include:: design/acquisition.rst
+
+.. include:: design/budgets.rst

@@ -1,0 +1,36 @@
+// One-port RAM
+
+module olt_ram_1p #(
+  parameter int unsigned Width = 32,
+  parameter int unsigned Depth = 256,
+  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic                 clk_i,
+  input  logic                 en_i,
+  input  logic                 we_i,
+  input  logic [AddrWidth-1:0] addr_i,
+  input  logic [Width-1:0]     wdata_i,
+  output logic [Width-1:0]     rdata_o
+);
+
+  `include "olt_assert.svh"
+
+  logic [Width-1:0] mem_q [Depth];
+  logic [Width-1:0] rdata_q;
+
+  // Read before write on the single port
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      if (we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end else begin
+        rdata_q <= mem_q[addr_i];
+      end
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+  `OLT_ASSERT(addr_in_range_a, !en_i || (int'(addr_i) < Depth), clk_i, 1'b1)
+
+endmodule
