@@ -21,6 +21,13 @@ ELAB_TOPS ?= $(BUILDS)
 
 .PHONY: all lint elab test sim clean
 
+# Testbench, unit testbench and synthesis fragments
+-include dv/dv.mk
+-include dv/unit/loop/loop.mk
+-include dv/unit/acq/acq.mk
+-include dv/unit/dfe/dfe.mk
+-include syn/syn.mk
+
 all: lint elab test
 
 lint:
