@@ -11,11 +11,7 @@ YOSYS  ?= yosys
 SLANG  ?= slang
 
 # Shipped builds as top:filelist
-BUILDS ?= \
-  olt_ram_1p:rtl/common.f \
-  olt_ram_1r1w:rtl/common.f \
-  olt_sync_2ff:rtl/common.f \
-  olt_rst_sync:rtl/common.f
+include rtl/builds.mk
 
 ELAB_TOPS ?= $(BUILDS)
 

@@ -1,0 +1,7 @@
+# Shipped builds as top:filelist, linted and elaborated by make lint and make elab
+
+BUILDS ?= \
+  olt_ram_1p:rtl/common.f \
+  olt_ram_1r1w:rtl/common.f \
+  olt_sync_2ff:rtl/common.f \
+  olt_rst_sync:rtl/common.f
