@@ -15,21 +15,41 @@ module olt_ram_1p #(
 
   `include "olt_assert.svh"
 
-  logic [Width-1:0] mem_q [Depth];
-  logic [Width-1:0] rdata_q;
+`ifdef OLT_ASAP7_MACROS
+  localparam bit UseMacro = (Width * Depth) > 4096;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  // Read before write on the single port
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      if (we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_q <= mem_q[addr_i];
+  if (UseMacro) begin : g_macro
+    olt_ram_1p_macro #(
+      .Width(Width),
+      .Depth(Depth)
+    ) u_macro (
+      .clk_i  (clk_i),
+      .en_i   (en_i),
+      .we_i   (we_i),
+      .addr_i (addr_i),
+      .wdata_i(wdata_i),
+      .rdata_o(rdata_o)
+    );
+  end else begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    // Read before write on the single port
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        if (we_i) begin
+          mem_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_q <= mem_q[addr_i];
+        end
       end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    assign rdata_o = rdata_q;
+  end
 
   `OLT_ASSERT(addr_in_range_a, !en_i || (int'(addr_i) < Depth), clk_i, 1'b1)
 

@@ -1,0 +1,239 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through
+it: operations that meet on one state, full queues, errors and resets in
+mid-operation, and the budgets. A second review of the plan added the cases
+marked R2. Each row gives the failing case, its severity, the fix or the
+reason for none, and the test or run that covers it. A covering test named
+here is listed in ``doc/verification.rst`` with its current status; a test
+that has not been run yet, or that fails, is also listed in
+``doc/known_issues.rst``.
+
+Tracking path
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - An L5 channel at spacing 40 commits spacing 1. With the generator
+       feeding the very-early tap, the prompt jumps 78 samples (about 20
+       chips), the measured phase steps and the next integration is 78
+       samples short.
+     - high
+     - The code NCO runs at the prompt's phase, and each tap takes its chip
+       from a 43-chip history at a code offset of a multiple of the
+       spacing. A spacing change moves the outer taps only.
+     - ``top_spacing``: spacing 40, 1, 40 on a tracking channel, prompt
+       continuity and integration lengths against the model
+   * - 2
+     - Carrier loop in firmware, code loop in hardware, and firmware commits
+       a carrier rate every integration. One generation count per channel
+       drops every hardware code update and each commit reloads the stale
+       shadow code rate, so the DLL never closes.
+     - high
+     - One generation count per loop and a load bit per rate. A commit loads
+       and advances only the flagged loop, and each half of an update is
+       checked against its own loop's count.
+     - ``top_mixed_ownership``: many commits, code lock held, dumps against
+       the model
+   * - 3
+     - Channel 40 tracked +3,200 Hz, is stopped and restarted on a -1,750 Hz
+       signal. The loop state still holds +3,200 Hz and the first update
+       steps the carrier by about 5 kHz. Handing a loop back from firmware
+       does the same.
+     - high
+     - Dumps carry both generation counts and the rates in effect. The loop
+       engine reseeds a loop from the dump on a changed count or a return to
+       hardware, and clears the FLL history, lock and C/N0.
+     - ``top_restart``: stop, restart with another PRN and Doppler, hand a
+       loop back; ``loop_test`` reseed cases
+   * - 4
+     - Both loops in firmware: no update is sent, so lock and C/N0 in the
+       context freeze and the measurement has no source for them.
+     - medium
+     - One update per dump with an apply bit per rate. Lock and C/N0 always
+       merge.
+     - ``top_fw_loops``: lock and C/N0 in measurement records against the
+       model
+   * - 5
+     - Firmware arms channel 30, then clears go before the boundary. Arm
+       never clears, every shadow write is refused and the channel is lost.
+     - medium
+     - A stop and the tracking soft reset clear arm and discard the armed
+       group. Arm on an idle channel is refused.
+     - ``top_arm_stop``: arm, stop, rewrite and restart
+   * - 6
+     - A memory-code channel starts with start-at-count off and its slot
+       comes one cycle later. No start word has been fetched, so the first
+       samples use the previous occupant's words.
+     - high
+     - Go fetches the words the start needs, and the start sample is at
+       least 128 frames after go. Closer start counts are refused as late.
+     - ``top_memcode_start``: start-at-count off and the shortest allowed
+       lead, first dump against the model
+   * - 7
+     - Hand-off at spacing 20 writes the signal's phase into a generator
+       that runs ahead of the prompt, so the prompt starts a chip late with
+       no power.
+     - high
+     - The descriptor gives the prompt's phase at the start sample, and the
+       code NCO runs at the prompt's phase.
+     - ``acq_cold`` hand-off at spacings 1, 20 and 40 (acquisition is not
+       built yet)
+   * - 8
+     - All 96 channels enter a new memory-code word in one frame. 96
+       requests take about 96 cycles, and an acquisition memory-code
+       replica starves behind them.
+     - medium
+     - The arbiter gives three cycles in four to the lanes and one to
+       acquisition, then APB. Lanes are answered within 128 cycles and
+       acquisition keeps a four-word replica FIFO. An assertion checks the
+       bound.
+     - ``top_memcode_96`` with assertions on; the search beside it waits
+       for acquisition
+   * - 9
+     - A 3-bit sample times a 3-bit carrier gives up to 24 per sample, which
+       overflows 24 bits over 20 ms. Clean high-C/N0 inputs saturate.
+     - medium
+     - Samples are limited to -3 to 3 and the carrier table never has two
+       entries of magnitude 2 in one row, so the mixer output is at most 9.
+       Saturation and its flag remain.
+     - ``top_20ms``: 20 ms integrations at high C/N0, no saturation flag,
+       dumps against the model
+   * - 10 (R2 1)
+     - All 96 channels dump in one sample. With the generator 80 frames
+       ahead of the prompt, a new code rate reaches the prompt 960 cycles
+       after the merge, about 1,905 cycles after the dump, against a limit
+       of 1,200 cycles to the first sample correlated with the new NCO
+       words. Measuring to the merge only hid it.
+     - high
+     - The code NCO runs at the prompt's phase, so the advance after the
+       merge already uses the new code rate for every tap. The fixed lead
+       is gone from the start, boundary and measurement logic.
+     - ``latency_target`` (``top_all96``) and ``top_latency_def``
+   * - 11 (R2 5)
+     - A channel moves from 1 ms to 20 ms integrations without loading
+       rates, so neither generation count changes. The C/N0 window mixes
+       prompts of both lengths and reads about 17 dB-Hz on a perfect
+       signal, and the FLL scales a 10.5 ms spacing as 1 ms.
+     - medium
+     - The loop engine compares each dump's integration length with the
+       last one. On a change it clears the FLL history and restarts the lock
+       and C/N0 windows, keeping the loop integrators and the last reported
+       values.
+     - ``loop_test`` integration-length case; ``top_int_change``
+   * - 12 (R2 6)
+     - Epochs at 100 Hz and AXI backpressure hold the latch for epoch K.
+       With code fields taken 80 frames before the epoch, a latch released
+       in between gives a record with code fields of K and carrier fields
+       of K+1.
+     - high
+     - Every field is taken on the epoch frame itself, and the decision to
+       drop an epoch is made once, on that frame.
+     - ``top_meas_hold``: epochs at 100 Hz with a slow memory, dropped
+       epochs counted and every record against the model
+
+Acquisition
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 13
+     - C/A search with 3 ms coherent and 4 non-coherent sums: the fourth
+       coherent sum spans two captures taken at different times. For 10.23
+       Mcps codes the snapshot holds 1 ms, not 10.
+     - high
+     - A capture holds whole coherent periods only. The coherent length is
+       limited to 1 ms for 10.23 Mcps codes and a longer one is refused with
+       a status.
+     - ``acq_test``: 3 ms x 4 dwell against the NumPy grid, 2 ms on a 10.23
+       Mcps code refused
+   * - 14
+     - GLONASS 511-chip search: 766 cycles between the last drain of one
+       bin and the first of the next, but a one-a-cycle scan of 1,024 sums
+       needs 1,024.
+     - medium
+     - The peak unit takes the four drain outputs directly during each
+       bin's last drain.
+     - ``acq_test``: 511-chip search against the NumPy grid
+   * - 15 (R2 2)
+     - A Galileo E1 signal whose chip edges fall a quarter chip from the
+       resampler's half-chip boundaries correlates at 0.25 of its peak, a
+       12 dB loss, and four cells share the magnitude. More non-coherent
+       sums do not help because every capture shares one alignment.
+     - high
+     - BOC searches run a second time with the resampler phase moved by a
+       quarter chip, and the stronger result is kept (worst loss about
+       4 dB).
+     - ``acq_test`` BOC quarter-chip case
+   * - 16 (R2 3)
+     - E1 with 4 ms coherent, 16 non-coherent sums and 128 bins takes about
+       65 s. Hand-off then extrapolates the code phase over about 60 s, and
+       a 62 Hz bin error grows into 2.4 chips.
+     - high
+     - When a search used more than one capture, the winning bin and its
+       neighbours are searched again on a fresh capture before hand-off,
+       with that capture's code phase and sample count.
+     - ``acq_test`` multi-capture hand-off case
+   * - 17 (R2 4)
+     - True Doppler 240 Hz from one bin and 260 Hz from the next: at 40
+       dB-Hz the wrong bin wins about four times in ten, so about 7% of
+       random trials fail and a set of 20 misses 19 about 40% of the time.
+     - high
+     - After the search the winning pass is replayed at 250 Hz either side
+       of the best bin and the strongest frequency is reported.
+     - ``acq_trials``
+
+Found while writing the specification
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 18
+     - Firmware commits new loop gains at the boundary of integration K. The
+       loop engine serves the dump of K about 1,000 cycles later and, if it
+       read the channel's configuration then, would apply the new gains to
+       a dump integrated under the old ones.
+     - medium
+     - The loop configuration travels with every dump, so the engine always
+       uses the configuration the integration ran under.
+     - ``loop_test`` configuration cases; ``top_mixed_ownership``
+   * - 19
+     - With start-at-count off the start sample depends on when the go write
+       lands, which firmware cannot know to the frame, so it cannot predict
+       the phases it will read in the first records.
+     - low
+     - The block writes the start sample it chose back into
+       ``START_COUNT``.
+     - ``top_track`` reads the start sample back and checks the first dump
+   * - 20
+     - An update merge and a commit land in one slot. Without a rule the
+       merged rate, the committed rate and the generation counts can be
+       combined in more than one way, and the model and the RTL drift.
+     - medium
+     - The update merges first against the counts before the commit and
+       drives that sample's advance; a rate loaded by the commit replaces it
+       from the next advance and advances the count.
+     - ``top_mixed_ownership`` with commits every integration
