@@ -20,6 +20,7 @@ ELAB_TOPS ?= $(BUILDS)
 # Testbench, unit testbench and synthesis fragments
 -include dv/dv.mk
 -include dv/unit/loop/loop.mk
+-include dv/unit/dma/dma.mk
 -include dv/unit/acq/acq.mk
 -include dv/unit/dfe/dfe.mk
 -include syn/syn.mk

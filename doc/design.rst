@@ -100,7 +100,9 @@ Dumps, updates and records
 least every 8 cycles and answers each with one ``olt_update_t`` pulse, which
 ``olt_ctx`` always accepts. ``olt_loop`` offers each dump record to
 ``olt_dma`` for one cycle with ``rec_valid``; if ``rec_ready`` (the staging
-RAM has room) is low in that cycle, the record is dropped and counted.
+RAM has room) is low in that cycle, the record is dropped and counted. The
+staging RAM takes a record at most every 4 cycles, so a record offered within
+3 cycles of the previous one sees ``rec_ready`` low.
 
 Measurement latch
 ~~~~~~~~~~~~~~~~~

@@ -715,9 +715,22 @@ with the same layout.
      - RO
      - Records dropped at a full or halted ring, saturating
 
-A disabled ring drops (and counts) every record that arrives for it. A
-``RD_IDX`` write and the full check that meet in one cycle see the old
-``RD_IDX``.
+A disabled ring drops (and counts) every record that arrives for it, and so
+does a ring whose ``SIZE`` is below 2 (``SIZE`` resets to zero). Records
+that have been allocated but not yet published count as unread: the full
+check compares ``RD_IDX`` with the next index to be allocated, not with
+``WR_IDX``. A ``RD_IDX`` write and the full check that meet in one cycle see
+the old ``RD_IDX``. The timeout of the interrupt coalescing counts from the
+cycle in which ``WR_IDX`` advanced for the oldest unnotified record.
+
+When a ring halts on an error, its records that were already in flight
+complete on the bus and are counted in ``DROP_COUNT``; the failed record
+itself is not counted. Responses that return during a ring's soft reset
+neither publish, count nor halt. While the dump ring's soft reset is in
+progress, the staging RAM refuses dump records, which the loop engine
+counts in ``LOOP_DROP_COUNT``. While the measurement ring's soft reset is in
+progress, a measurement record in progress is abandoned and the latch
+released, and a new epoch waits in the latch until the reset has ended.
 
 Records
 -------

@@ -2,3 +2,6 @@
 
 // Package constants are shared with software and the testbench, not all are used in RTL
 lint_off -rule UNUSEDPARAM -file "*olt_pkg.sv"
+
+// Assertions sample the reset in disable iff, which is not a second flop reset
+lint_off -rule SYNCASYNCNET

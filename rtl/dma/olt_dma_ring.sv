@@ -1,0 +1,248 @@
+// DMA ring state
+
+module olt_dma_ring
+  import olt_pkg::*;
+  import olt_dma_pkg::*;
+#(
+    parameter int unsigned RecordBlocks = DumpBlocks
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  olt_dma_cfg_t                       cfg_i,
+    input  logic                               base_write_i,
+    output olt_dma_status_t                    status_o,
+    input  logic                               srst_req_i,
+    output logic                               srst_busy_o,
+    input  logic                               idle_i,
+    output logic                               flush_o,
+    output logic                               accept_o,
+    output logic                               halted_o,
+    output logic            [AxiAddrWidth-1:0] addr_o,
+    output logic                               addr_valid_o,
+    input  logic                               alloc_i,
+    input  logic                               drop_i,
+    input  olt_dma_resp_t                      resp_i,
+    output logic                               irq_o,
+    output logic                               error_o
+);
+
+  `include "olt_assert.svh"
+
+  localparam int unsigned ScaledWidth = IdxWidth + BlockShift;
+  localparam int unsigned AddrStages = (RecordBlocks == 1) ? 2 : 3;
+  localparam int unsigned SettleWidth = 2;
+
+  logic [IdxWidth-1:0] alloc_q;
+  logic [IdxWidth-1:0] wr_q;
+  logic [IdxWidth-1:0] alloc_next;
+  logic [IdxWidth-1:0] wr_next;
+  logic full;
+  logic busy_q;
+  logic halted_q;
+  logic error_q;
+  logic [1:0] bresp_q;
+  logic record_failed_q;
+  logic [31:0] drop_count_q;
+  logic [7:0] pending_q;
+  logic [31:0] wait_q;
+  logic irq_q;
+  logic error_pulse_q;
+
+  // Step an index with wrap at SIZE
+  function automatic logic [IdxWidth-1:0] step(logic [IdxWidth-1:0] idx, logic [IdxWidth-1:0] size);
+    logic [IdxWidth:0] next;
+    next = {1'b0, idx} + 1'b1;
+    return (next >= {1'b0, size}) ? '0 : next[IdxWidth-1:0];
+  endfunction
+
+  assign alloc_next = step(alloc_q, cfg_i.size);
+  assign wr_next = step(wr_q, cfg_i.size);
+
+  // Take a record only while enabled, running and with room
+  assign full = (alloc_next == cfg_i.rd_idx) || (cfg_i.size < 16'd2);
+  assign accept_o = cfg_i.enable && !halted_q && !busy_q && !full;
+  assign halted_o = halted_q;
+
+  // Record address, BASE + index x record size
+  logic [ ScaledWidth-1:0] scaled;
+  logic [ SettleWidth-1:0] settle_q;
+  logic [AxiAddrWidth-1:0] addr_q;
+
+  if (RecordBlocks == 1) begin : g_unit_blocks
+    logic [IdxWidth-1:0] index_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        index_q <= '0;
+      end else begin
+        index_q <= alloc_q;
+      end
+    end
+
+    assign scaled = {index_q, {BlockShift{1'b0}}};
+  end else begin : g_meas_blocks
+    // Scale by 49 blocks as 32 + 16 + 1, one add per stage
+    logic [IdxWidth+5:0] partial_q;
+    logic [IdxWidth-1:0] index_q;
+    logic [IdxWidth+5:0] blocks_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        partial_q <= '0;
+        index_q   <= '0;
+        blocks_q  <= '0;
+      end else begin
+        partial_q <= {alloc_q, 5'd0} + {1'b0, alloc_q, 4'd0};
+        index_q   <= alloc_q;
+        blocks_q  <= partial_q + (IdxWidth + 6)'(index_q);
+      end
+    end
+
+    assign scaled = {blocks_q[IdxWidth-1:0], {BlockShift{1'b0}}};
+
+    `OLT_ASSERT(meas_blocks_a, RecordBlocks == 49, clk_i, rst_ni)
+    `OLT_ASSERT(blocks_fit_a, blocks_q[IdxWidth+5:IdxWidth] == '0 || !addr_valid_o, clk_i, rst_ni)
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_q   <= '0;
+      settle_q <= '0;
+    end else begin
+      addr_q <= {cfg_i.base, {BlockShift{1'b0}}} + AxiAddrWidth'(scaled);
+      if (alloc_i || base_write_i || flush_o) begin
+        settle_q <= '0;
+      end else if (settle_q != SettleWidth'(AddrStages)) begin
+        settle_q <= settle_q + 1'b1;
+      end
+    end
+  end
+
+  assign addr_o = addr_q;
+  assign addr_valid_o = (settle_q == SettleWidth'(AddrStages));
+
+  // Write responses
+  logic first_error;
+  logic record_done;
+  logic record_failed;
+  logic publish;
+  logic late_drop;
+
+  assign first_error = resp_i.valid && resp_i.resp[1] && !halted_q && !busy_q;
+  assign record_done = resp_i.valid && resp_i.last && !busy_q;
+  assign record_failed = record_failed_q || first_error;
+  assign publish = record_done && !record_failed && !halted_q;
+  assign late_drop = record_done && !record_failed && halted_q;
+
+  // Count drops, saturating
+  logic [ 1:0] drop_inc;
+  logic [32:0] drop_sum;
+
+  assign drop_inc = 2'(drop_i) + 2'(late_drop);
+  assign drop_sum = {1'b0, drop_count_q} + 33'(drop_inc);
+
+  // Interrupt coalescing
+  logic [7:0] irq_count;
+  logic count_hit;
+  logic timeout_hit;
+  logic notify;
+
+  assign irq_count = (cfg_i.irq_count == '0) ? 8'd1 : cfg_i.irq_count;
+  assign count_hit = publish && ((pending_q + 1'b1) >= irq_count);
+  assign timeout_hit = (pending_q != '0) && (cfg_i.irq_timeout != '0) && (wait_q <= 32'd1);
+  assign notify = count_hit || timeout_hit;
+
+  // Soft reset ends once this ring has nothing in flight
+  assign flush_o = busy_q && idle_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q          <= 1'b0;
+      alloc_q         <= '0;
+      wr_q            <= '0;
+      halted_q        <= 1'b0;
+      error_q         <= 1'b0;
+      bresp_q         <= '0;
+      record_failed_q <= 1'b0;
+      drop_count_q    <= '0;
+      pending_q       <= '0;
+      wait_q          <= '0;
+      irq_q           <= 1'b0;
+      error_pulse_q   <= 1'b0;
+    end else begin
+      irq_q         <= notify && !flush_o;
+      error_pulse_q <= first_error;
+
+      if (drop_sum[32]) begin
+        drop_count_q <= '1;
+      end else begin
+        drop_count_q <= drop_sum[31:0];
+      end
+
+      if (flush_o) begin
+        busy_q          <= 1'b0;
+        alloc_q         <= '0;
+        wr_q            <= '0;
+        halted_q        <= 1'b0;
+        error_q         <= 1'b0;
+        bresp_q         <= '0;
+        record_failed_q <= 1'b0;
+        pending_q       <= '0;
+        wait_q          <= '0;
+      end else begin
+        if (srst_req_i) begin
+          busy_q <= 1'b1;
+        end
+
+        if (alloc_i) begin
+          alloc_q <= alloc_next;
+        end
+
+        if (first_error) begin
+          halted_q <= 1'b1;
+          error_q  <= 1'b1;
+          bresp_q  <= resp_i.resp;
+        end
+
+        if (record_done) begin
+          record_failed_q <= 1'b0;
+        end else if (first_error) begin
+          record_failed_q <= 1'b1;
+        end
+
+        if (publish) begin
+          wr_q <= wr_next;
+        end
+
+        // Start the timeout on the oldest unnotified record
+        if (notify) begin
+          pending_q <= '0;
+        end else if (publish) begin
+          pending_q <= pending_q + 1'b1;
+        end
+
+        if (pending_q == '0) begin
+          wait_q <= cfg_i.irq_timeout;
+        end else if (wait_q != '0) begin
+          wait_q <= wait_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign srst_busy_o = busy_q;
+  assign irq_o = irq_q;
+  assign error_o = error_pulse_q;
+
+  assign status_o.wr_idx = wr_q;
+  assign status_o.bresp = bresp_q;
+  assign status_o.halted = halted_q;
+  assign status_o.error = error_q;
+  assign status_o.drop_count = drop_count_q;
+
+  `OLT_ASSERT(alloc_accepted_a, !alloc_i || (accept_o && addr_valid_o), clk_i, rst_ni)
+  `OLT_ASSERT(drop_not_alloc_a, !(alloc_i && drop_i), clk_i, rst_ni)
+  `OLT_ASSERT(wr_behind_alloc_a, !publish || (wr_q != alloc_q), clk_i, rst_ni)
+  `OLT_ASSERT_KNOWN(resp_valid_known_a, resp_i.valid, clk_i, rst_ni)
+
+endmodule
