@@ -860,6 +860,10 @@ Requests that meet
    * - Update arriving for a stopped or restarted channel
      - Its rates are dropped by the generation check; lock and C/N0 of an
        idle channel are not updated
+   * - Front-end register write and a sample
+     - A write whose ready is returned in the sample's ``raw_valid`` cycle or
+       earlier applies to that sample; a later write applies from the next
+       sample (see `Front end`_)
    * - W1C write and a new event on the same bit
      - The bit stays set
    * - Code SRAM: lanes, acquisition and APB in one cycle
