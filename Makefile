@@ -24,6 +24,7 @@ ELAB_TOPS ?= $(BUILDS)
 -include dv/unit/acq/acq.mk
 -include dv/unit/dfe/dfe.mk
 -include syn/syn.mk
+-include dv/mutants/mutants.mk
 
 all: lint elab test
 

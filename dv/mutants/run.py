@@ -2,30 +2,41 @@
 """Apply each listed mutant to a copy of the repository and run its test."""
 
 import argparse
-import csv
+import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
+from table import read_table, read_waivers
+
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = Path(__file__).with_name("table.csv")
-WAIVERS = Path(__file__).with_name("waivers.csv")
-COPY_ITEMS = ["rtl", "dv", "sw", "Makefile", "syn"]
+COPY_ITEMS = ["rtl", "dv", "sw", "syn", "Makefile"]
+
+# A test that fails on one of its checks, an assertion or its cycle watchdog prints one of these
+CHECK_FAILED = re.compile(
+    r"^(ERROR\b|FAIL\b|%Error: .*[Aa]ssert|.*assertion .* failed|.*watchdog)", re.MULTILINE)
 
 
-def apply(row, work):
-    """Copy the tree and replace the mutant's line; return False if the line is gone."""
+def copy_tree(work):
+    """Copy the sources into a fresh folder, leaving build outputs behind."""
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     for item in COPY_ITEMS:
         source = ROOT / item
         if source.is_dir():
-            shutil.copytree(source, work / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
+            shutil.copytree(source, work / item, ignore=shutil.ignore_patterns("build", "obj*", "__pycache__"))
         elif source.exists():
             shutil.copy2(source, work / item)
+
+
+def apply(row, work):
+    """Replace the mutant's line in the copy; return False if the line is gone."""
     target = work / row["file"]
+    if not target.exists():
+        return False
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
@@ -36,15 +47,47 @@ def apply(row, work):
     return True
 
 
+def make(work, target, timeout, log):
+    """Run one make target in the copy; return (exit code or None on time-out, output)."""
+    try:
+        result = subprocess.run(["make", "-C", str(work), target, "BUILD=build"], capture_output=True, text=True,
+                                timeout=timeout)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace") + (expired.stderr or b"").decode(errors="replace")
+        code = None
+    log.write_text(output)
+    return code, output
+
+
+def judge(work, test, timeout, log_dir, name):
+    """Build and run a test in the copy and classify the outcome."""
+    code, _ = make(work, f"{test}_build", timeout, log_dir / f"{name}.build.log")
+    if code is None:
+        return "build time-out"
+    if code != 0:
+        return "no build"
+    code, output = make(work, test, timeout, log_dir / f"{name}.run.log")
+    if code is None:
+        return "time-out"
+    if code == 0:
+        return "survived"
+    if CHECK_FAILED.search(output):
+        return "killed"
+    return "crashed"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", action="append", help="run only these units")
     parser.add_argument("--id", action="append", help="run only these mutants")
-    parser.add_argument("--build", default="build")
+    parser.add_argument("--build", default="build", help="build folder of the repository")
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per make call in seconds")
     args = parser.parse_args()
 
-    rows = list(csv.DictReader(TABLE.open()))
-    waived = {r["id"]: r["reason"] for r in csv.DictReader(WAIVERS.open())} if WAIVERS.exists() else {}
+    rows = read_table()
+    waived = read_waivers()
     if args.unit:
         rows = [r for r in rows if r["unit"] in args.unit]
     if args.id:
@@ -53,35 +96,50 @@ def main():
         print("mutants: nothing selected", file=sys.stderr)
         return 1
 
+    base = (ROOT / args.build / "mutants").resolve()
+    log_dir = base / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+
+    # Check that every test passes unmutated, or no kill would mean anything
+    for test in sorted({r["test"] for r in rows}):
+        work = base / "clean"
+        print(f"mutants: clean run of {test}", flush=True)
+        copy_tree(work)
+        outcome = judge(work, test, args.timeout, log_dir, f"clean.{test}")
+        if outcome != "survived":
+            print(f"mutants: {test} does not pass unmutated ({outcome}), see {log_dir}", file=sys.stderr)
+            return 1
+        shutil.rmtree(work, ignore_errors=True)
+
     results = []
     for row in rows:
-        work = ROOT / args.build / "mutants" / f"m{row['id']}"
-        print(f"mutants: {row['id']} {row['file']}:{row['line']} ({row['test']})", flush=True)
+        work = base / f"m{row['id']}"
+        started = time.monotonic()
+        print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} ({row['test']})", flush=True)
+        copy_tree(work)
         if not apply(row, work):
-            results.append((row, "line gone"))
-            continue
-
-        # Build and run the catching test on the copy
-        build = subprocess.run(["make", "-C", str(work), f"{row['test']}_build"], capture_output=True, text=True)
-        if build.returncode != 0:
-            results.append((row, "no build"))
-            continue
-        run = subprocess.run(["make", "-C", str(work), row["test"]], capture_output=True, text=True)
-        if run.returncode != 0:
-            results.append((row, "killed"))
-        elif row["id"] in waived:
-            results.append((row, "waived"))
+            outcome = "line gone"
         else:
-            results.append((row, "survived"))
+            outcome = judge(work, row["test"], args.timeout, log_dir, f"m{row['id']}")
+        if outcome == "survived" and row["id"] in waived:
+            outcome = "waived"
+        print(f"mutants: {row['id']} {outcome} in {time.monotonic() - started:.0f} s", flush=True)
+        results.append((row, outcome))
         shutil.rmtree(work, ignore_errors=True)
 
     # Report every mutant
-    print(f"{'id':>4} {'unit':8} {'result':9} line")
-    for row, result in results:
-        print(f"{row['id']:>4} {row['unit']:8} {result:9} {row['file']}:{row['line']}")
-    bad = [r for r, result in results if result in ("survived", "no build", "line gone")]
-    print(f"mutants: {sum(1 for _, x in results if x == 'killed')} killed, "
-          f"{sum(1 for _, x in results if x == 'waived')} waived, {len(bad)} not killed")
+    print(f"{'id':>4} {'unit':9} {'class':8} {'result':15} line")
+    for row, outcome in results:
+        print(f"{row['id']:>4} {row['unit']:9} {row['class']:8} {outcome:15} {row['file']}:{row['line']}")
+        if outcome == "waived":
+            print(f"{'':4} waived: {waived[row['id']]}")
+    killed = sum(1 for _, outcome in results if outcome == "killed")
+    waived_count = sum(1 for _, outcome in results if outcome == "waived")
+    bad = [(r, outcome) for r, outcome in results if outcome not in ("killed", "waived")]
+    print(f"mutants: {killed} killed, {waived_count} waived, {len(bad)} not killed")
+    for row, outcome in bad:
+        if outcome in ("no build", "line gone"):
+            print(f"mutants: {row['id']} {outcome}, so its row leaves the table")
     return 1 if bad else 0
 
 

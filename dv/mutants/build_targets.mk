@@ -1,0 +1,1 @@
+# Build-only companions of unit test targets whose fragments do not define one
