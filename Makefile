@@ -21,6 +21,7 @@ ELAB_TOPS ?= $(BUILDS)
 -include dv/dv.mk
 -include dv/unit/loop/loop.mk
 -include dv/unit/dma/dma.mk
+-include dv/unit/platform/platform.mk
 -include dv/unit/acq/acq.mk
 -include dv/unit/dfe/dfe.mk
 -include syn/syn.mk

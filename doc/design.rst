@@ -65,7 +65,11 @@ Register ports
 ``olt_regs`` forwards each APB access to the unit that owns the address as
 an ``olt_csr_req_t``. The request stays valid, with the full byte address,
 until the unit returns ``ready`` for one cycle together with ``rdata`` and
-``err``. A unit answers within 64 cycles. ``err`` makes the APB transfer
+``err``. A unit answers within 64 cycles. The request is offered from the APB
+setup cycle on. For the access to complete in the second access cycle, as
+register accesses must, the unit returns ``ready`` no later than the cycle
+after ``valid`` first rises; a registered ready
+(``ready_q <= valid && !ready_q``) meets this. ``err`` makes the APB transfer
 end with ``PSLVERR``; the unit must then have changed nothing. Each soft
 reset is a one-cycle ``srst_req`` pulse; the unit raises ``srst_busy`` from
 the next cycle until the reset has ended, and ``olt_regs`` stalls accesses

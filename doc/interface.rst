@@ -220,9 +220,12 @@ below the code length ``L``), a 32-bit fraction ``frac`` and an unsigned
 32-bit rate ``r`` in chips per sample times 2\ :sup:`32`. For sample ``n``
 the replicas are formed from ``(chip, frac)``, and then ``frac + r`` is
 formed. Its carry advances ``chip``. When ``chip`` reaches ``L`` it becomes
-0 and a code epoch occurs, which advances the epoch count and the secondary
-index (modulo the secondary length, when there is a secondary code). The
-rate must satisfy ``r <= MaxCodeRate`` (0x428F5C28, 0.26 chip per sample).
+0 and a code epoch occurs, which advances the epoch count and the 10-bit
+secondary index. The secondary index wraps to zero when it would reach
+``SEC_LEN``, and at 1,024 (so it keeps counting when there is no secondary
+code, and a ``START_SEC`` at or above ``SEC_LEN`` counts up to 1,023 before
+it wraps). The rate must satisfy ``r <= MaxCodeRate`` (0x428F5C28, 0.26 chip
+per sample); a larger ``CODE_RATE`` write is refused.
 
 Chip ``k`` of the code period is the primary chip XOR the secondary bit of
 the current code period. For an LFSR code the primary chip is the XOR of the
@@ -263,7 +266,9 @@ accumulator. The ten accumulators are 24-bit signed and saturate at
 integration sets the dump's saturation flag.
 
 The epoch count runs from 0 to ``INT_LEN - 1``. When a sample's code advance
-produces a code epoch and the epoch count would reach ``INT_LEN``, that
+produces a code epoch and the epoch count would reach ``INT_LEN`` or more
+(a ``START_EPOCH`` at or above ``INT_LEN`` ends the first integration at its
+first code epoch), that
 sample is the last of the integration: the channel dumps the accumulators
 (including that sample), clears them, sets the epoch count to zero, and the
 next sample starts the next integration. Every sample of an active channel
@@ -289,10 +294,20 @@ the carrier phase is ``START_PHASE`` and the NCO rates are ``CARR_RATE`` and
 ``CODE_RATE`` of the update group. Before the start sample the channel fills
 its chip history from the generator, so the LFSR state fields
 ``LFSR1_STATE`` and ``LFSR2_STATE`` give the states of chip
-``(START_CHIP - 21) mod L``, 21 chips before the prompt's start chip. For a
-memory code the hardware fetches the words it needs after ``GO``. A start
-advances both generation counts of the channel and takes every field of the
-update group, ignoring the load bits.
+``(START_CHIP - 21) mod L``, 21 chips before the prompt's start chip. That
+first chip always uses the state fields, even where it is chip 0 or
+``RESET_CHIP``. When ``START_CHIP`` is below 21 the chips before it belong
+to the previous code period and take the secondary bit of index
+``START_SEC - 1`` (wrapping as the index does). For a memory code the
+hardware fetches the words it needs after ``GO``. A start advances both
+generation counts of the channel and takes every field of the update group,
+ignoring the load bits. The lock flags and C/N0 of the channel are zero until
+its first update merges.
+
+A ``GO``, ``ARM`` or stop write takes effect at the first read stage of the
+channel that starts at least ``CtrlLatency`` cycles after the cycle in which
+the write completes (``pready_o`` high). Every reference below to "the frame
+the channel processes after the write" means that read stage's frame.
 
 Commit
 ~~~~~~
@@ -331,9 +346,11 @@ the lock state and the C/N0 estimate. The channel merges it in its next slot
 after it arrives: lock and C/N0 are always taken, and each rate is taken only
 if its apply bit is set and its generation count equals the channel's
 current count for that loop. The sample of the merge's slot is correlated
-at the phases already held, and the advance from it to the next sample uses
-the merged rates, so the next sample is the first one processed with the new
-rates. The dump-to-update latency is the
+at the phases already held, with tap offsets from the code rate held before
+the merge, and the advance from it to the next sample uses the merged rates,
+so the next sample is the first one processed with the new rates. The frame
+in which an update merges depends on the loop engine's queue and is free
+within the latency bound below. The dump-to-update latency is the
 number of cycles from the read stage of an integration's last sample to the
 read stage of the first sample processed with the update's rates. With all
 96 channels dumping on one sample it is at most 1,200 cycles.
@@ -352,7 +369,10 @@ of the prompt, carrier cycle count and phase, lock state, C/N0, generation
 counts and rates. Every field of a record therefore comes from one sample. A
 channel that does not correlate the epoch sample (idle, waiting, or stopping
 in that frame) writes an invalid entry, whose fields are all zero except the
-channel number.
+channel number. In a slot where an update merges, the entry's rates are those
+that drive the advance from the epoch sample (the merged ones), and its lock
+and C/N0 are the merged ones. In a slot where a commit applies, the entry
+carries the rates and generation counts from before the commit.
 
 The latch is held from the epoch frame until the DMA has read it. The
 decision is taken once, on the epoch frame: if the latch is still held, the
@@ -509,8 +529,9 @@ Channel descriptors (0x01000)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Channel ``c`` has 32 words at ``0x1000 + 0x80 x c``. Words 0x04 to 0x38
-are the start group, taken at ``GO``. Words 0x40 to 0x64 are the update
-group, taken at ``GO`` and at each commit. All descriptor words are RW
+are the start group, taken at ``GO``. Words 0x40 to 0x60 are the update
+group, taken at ``GO`` and at each commit. Words 0x3C and 0x64 to 0x7C are
+unmapped. All descriptor words are RW
 unless stated, and reset to zero.
 
 .. list-table::
@@ -766,7 +787,9 @@ Dump record
 
 The lock bits, C/N0 and discriminators are the loop engine's results for
 this dump. The generation counts, ``INT_LEN`` and loop modes are those the
-integration ran under.
+integration ran under. The rates of a dump are those that drive the advance
+from the integration's last sample: the merged ones if an update merged in
+that slot, and never those loaded by a commit at that boundary.
 
 Measurement record
 ~~~~~~~~~~~~~~~~~~

@@ -4,4 +4,9 @@ BUILDS ?= \
   olt_ram_1p:rtl/common.f \
   olt_ram_1r1w:rtl/common.f \
   olt_sync_2ff:rtl/common.f \
-  olt_rst_sync:rtl/common.f
+  olt_rst_sync:rtl/common.f \
+  olt_regs:rtl/olt_regs.f \
+  olt_time:rtl/olt_time.f \
+  olt_codemem:rtl/olt_codemem.f \
+  olt_dma:rtl/olt_dma.f \
+  olt_dfe:rtl/olt_dfe.f

@@ -1,0 +1,3 @@
+-f rtl/common.f
+rtl/codemem/olt_code_arbiter.sv
+rtl/codemem/olt_codemem.sv
