@@ -18,6 +18,7 @@ ELAB_TOPS ?= $(BUILDS)
 .PHONY: all lint elab test sim clean
 
 # Testbench, unit testbench and synthesis fragments
+-include dv/model/model.mk
 -include dv/dv.mk
 -include dv/unit/loop/loop.mk
 -include dv/unit/dma/dma.mk

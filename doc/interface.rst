@@ -319,8 +319,9 @@ least ``CtrlLatency`` cycles before that read stage commits at that
 boundary, otherwise at the following one. From the first sample of the next
 integration the channel uses the new ``INT_LEN``, ``SPACING``, loop modes and
 loop configuration. Each rate whose load bit is set replaces the old one
-for the advance after that first sample; the advance from the last sample of
-the old integration, which produced the boundary, used the old rate. A loaded rate
+for the advance after that first sample, and the taps of that first sample
+already take their offsets from it; the advance from the last sample of the
+old integration, which produced the boundary, used the old rate. A loaded rate
 advances that loop's generation count. NCO phases are never reloaded. The
 lane takes every field at the boundary, including the loop configuration,
 which travels to the loop engine with each dump, so the loop engine always

@@ -69,9 +69,9 @@ does not run in every cycle from ``k`` to ``k + 2``.
 A capture is held until you read ``TM_COUNT_HI``, so read ``TM_STATUS`` and
 ``TM_COUNT_LO`` first. An edge detected while a capture is held is not
 captured and sets ``TM_STATUS.OVERRUN``, and it does not raise the interrupt.
-The read of ``TM_COUNT_HI`` releases the capture at the end of its first
-access cycle. An edge detected in that cycle is captured as a new mark, and
-``OVERRUN`` clears.
+The read of ``TM_COUNT_HI`` releases the capture and clears ``OVERRUN`` at
+the end of its first access cycle. An edge detected in that cycle is
+captured as a new mark.
 
 Registers
 ~~~~~~~~~

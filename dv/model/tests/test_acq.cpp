@@ -1,0 +1,130 @@
+// Acquisition tests
+
+#include <cmath>
+
+#include "model_test.h"
+#include "olt_model.h"
+
+using namespace olt_model;
+
+MODEL_TEST(acq_refusal_rules) {
+  AcqConfig c;
+  CHECK(!c.refused());
+  c.code_len = 255;
+  CHECK(c.refused());
+  c.code_len = 10230;
+  c.code_memory = true;
+  CHECK(!c.refused());
+  c.coh_len = 2;
+  CHECK(c.refused());
+  c.code_len = 1023;
+  c.coh_len = 10;
+  CHECK(!c.refused());
+  c.coh_len = 11;
+  CHECK(c.refused());
+  c.coh_len = 1;
+  c.ncoh = 17;
+  CHECK(c.refused());
+  c.ncoh = 16;
+  c.num_bins = 129;
+  CHECK(c.refused());
+  CHECK_EQ(uint32_t(std::llround(2.046e6 / 40e6 * 4294967296.0)), 0x0D182A99u);
+}
+
+MODEL_TEST(acq_peak_list_rule) {
+  AcqConfig c;
+  c.code_len = 1023;
+  c.excl = 2;
+  std::vector<AcqPeak> list;
+  acq_insert(c, &list, AcqPeak{100, 5, 0, 50});
+  acq_insert(c, &list, AcqPeak{102, 6, 0, 50});
+  CHECK_EQ(list.size(), size_t(1));
+  acq_insert(c, &list, AcqPeak{2045, 4, 0, 60});
+  CHECK_EQ(list.size(), size_t(2));
+  acq_insert(c, &list, AcqPeak{1, 5, 0, 70});
+  CHECK_EQ(list.size(), size_t(2));
+  CHECK_EQ(list[0].p, 1u);
+  CHECK_EQ(list[1].p, 100u);
+  acq_insert(c, &list, AcqPeak{500, 5, 0, 50});
+  acq_insert(c, &list, AcqPeak{700, 5, 0, 50});
+  acq_insert(c, &list, AcqPeak{900, 5, 0, 40});
+  CHECK_EQ(list.size(), size_t(4));
+  CHECK_EQ(list[1].p, 100u);
+  CHECK_EQ(list[2].p, 500u);
+  CHECK_EQ(list[3].p, 700u);
+  acq_insert(c, &list, AcqPeak{98, 3, 0, 55});
+  CHECK_EQ(list.size(), size_t(4));
+  CHECK_EQ(list[1].p, 98u);
+}
+
+MODEL_TEST(acq_finds_and_hands_off_ca) {
+  GeneratorConfig g;
+  g.seed = 31;
+  SatelliteConfig sat;
+  sat.id = 7;
+  sat.cn0_dbhz = 48;
+  sat.doppler_hz = 1000;
+  sat.code_phase_chips = 300.25;
+  SignalGenerator gen(g);
+  gen.add_satellite(sat);
+
+  AcqConfig c;
+  c.code_len = kCaLength;
+  c.lfsr = ca_lfsr_config(7, 0);
+  c.num_bins = 9;
+  c.coh_len = 1;
+  c.ncoh = 2;
+  c.bin_step = static_cast<int32_t>(std::llround(500.0 / 2.046e6 * 4294967296.0));
+  c.thresh = 16 * 3;
+  c.excl = 2;
+  FrontEnd fe(0);
+  AcqResampler resampler;
+  AcqCaptureBuilder builder(c);
+  uint64_t n = 0;
+  for (; n < 1000000; ++n) {
+    std::array<RawSample, kNumBands> raw = gen.next();
+    if (builder.add(resampler.step(n, fe.process(raw[0], true, n), c))) break;
+  }
+  const AcqCapture& capture = builder.capture();
+  CHECK_EQ(capture.samples.size(), size_t(20460));
+  AcqResult result = acq_search(c, capture, nullptr);
+  CHECK(!result.peaks.empty());
+  if (result.peaks.empty()) return;
+  const AcqPeak& peak = result.peaks[0];
+
+  // Truth at the capture start: phase x half-chips shows as p = 2L - x
+  SignalGenerator::CodePhase at = gen.code_phase(0, capture.count);
+  double truth_half = 2.0 * (at.chip + at.fraction);
+  double found_half = std::fmod(2.0 * kCaLength - peak.p, 2.0 * kCaLength);
+  double error = std::remainder(found_half - truth_half, 2.0 * kCaLength);
+  std::printf("    peak p %u u %d mag %u floor %u, phase error %.2f half-chips\n", peak.p, peak.u, peak.mag,
+              result.floor, error);
+  CHECK(std::fabs(error) <= 1.0);
+  CHECK_EQ(peak.u, 4);
+  CHECK(result.detect);
+  CHECK(result.peaks.size() >= 2 && result.peaks[1].mag < peak.mag / 2);
+
+  // Hand the result to a channel and compare with truth at the start sample
+  HandoffInput in;
+  in.search.code_len = kCaLength;
+  in.search.lfsr = c.lfsr;
+  in.p = peak.p;
+  in.u = peak.u;
+  in.compute_count = n + 10;
+  in.capture_count = capture.count;
+  in.capture_frac = capture.frac;
+  in.code_rate = static_cast<uint32_t>(std::llround(1.023e6 / kSampleRate * 4294967296.0));
+  in.code_step = static_cast<uint32_t>(std::llround(500.0 * 1.023e6 / kCarrierL1 / kSampleRate * 4294967296.0));
+  in.carr_rate = 0;
+  in.carr_step = static_cast<uint32_t>(std::llround(500.0 / kSampleRate * 4294967296.0));
+  in.update.int_len = 1;
+  in.update.spacing = 20;
+  Descriptor d = handoff_descriptor(in);
+  SignalGenerator::CodePhase start = gen.code_phase(0, d.start.start_count);
+  double chip_error = std::remainder(d.start.start_chip + d.start.start_frac / 4294967296.0 -
+                                         (start.chip + start.fraction), double(kCaLength));
+  double hz = d.update.carr_rate * kSampleRate / 4294967296.0;
+  std::printf("    hand-off chip error %.3f, carrier %.1f Hz\n", chip_error, hz);
+  CHECK(std::fabs(chip_error) < 0.5);
+  CHECK(std::fabs(hz - 1000.0) <= 250.0);
+}

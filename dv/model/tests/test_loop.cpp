@@ -1,0 +1,243 @@
+// Loop engine tests
+
+#include <cmath>
+#include <random>
+
+#include "model_test.h"
+#include "olt_model.h"
+
+using namespace olt_model;
+
+namespace {
+
+Dump prompt_dump(double i, double q, double el_ratio = 1.0) {
+  Dump d;
+  d.channel = 7;
+  d.int_len = 1;
+  d.carr_rate = 134218;
+  d.code_rate = 0x01A30000u;
+  d.carr_gen = 1;
+  d.code_gen = 1;
+  d.corr[2] = {int32_t(std::lround(i)), int32_t(std::lround(q))};
+  d.corr[1] = {int32_t(std::lround(0.5 * i * el_ratio)), int32_t(std::lround(0.5 * q * el_ratio))};
+  d.corr[3] = {int32_t(std::lround(0.5 * i)), int32_t(std::lround(0.5 * q))};
+  d.corr[0] = {1, 0};
+  d.corr[4] = {0, 1};
+  d.loop.pll_k1 = 0x0800 | 2000;
+  d.loop.pll_k2 = 0x2000 | 1500;
+  d.loop.pll_k3 = 0x5000 | 1000;
+  d.loop.fll_k1 = 0x2000 | 600;
+  d.loop.fll_k2 = 0x6000 | 500;
+  d.loop.dll_k1 = 0x3000 | 1200;
+  d.loop.dll_k2 = 0x7000 | 400;
+  d.loop.aid_ratio = 2723;
+  d.loop.pli_thresh = 2000;
+  d.loop.cn0_on = 35 * 256;
+  d.loop.cn0_off = 30 * 256;
+  d.loop.cn0_window = 20;
+  d.loop.lock_count = 3;
+  return d;
+}
+
+}  // namespace
+
+MODEL_TEST(cordic_tables_and_accuracy) {
+  // Angle table from its definition
+  CordicResult unit = cordic_vector(30000, 0, true);
+  CHECK_NEAR(unit.angle, 0, 2);
+  int64_t total = 0;
+  for (int i = 0; i < 16; ++i) total += std::llround(std::ldexp(1.0, 18) * std::atan(std::ldexp(1.0, -i)) / (2 * M_PI));
+  CordicResult diag = cordic_vector(1000, 1000, true);
+  CHECK_NEAR(diag.angle, 8192, 3);
+  CHECK(total > 0);
+
+  // Angles and magnitudes over the circle
+  double worst_angle = 0;
+  double worst_gain = 0;
+  for (int k = 0; k < 360; k += 7) {
+    double a = k * M_PI / 180.0;
+    int32_t x = static_cast<int32_t>(std::lround(30000 * std::cos(a)));
+    int32_t y = static_cast<int32_t>(std::lround(30000 * std::sin(a)));
+    CordicResult four = cordic_vector(x, y, true);
+    double expect = std::atan2(double(y), double(x)) / (2 * M_PI) * 65536.0;
+    if (expect >= 32768) expect -= 65536;
+    double err = std::fabs(four.angle - expect);
+    if (err > 32768) err = 65536 - err;
+    worst_angle = std::max(worst_angle, err);
+    worst_gain = std::max(worst_gain, std::fabs(four.magnitude / std::hypot(double(x), double(y)) - 1.6468));
+    CordicResult two = cordic_vector(x, y, false);
+    double expect_two = x == 0 ? 0 : std::atan(double(y) / x) / (2 * M_PI) * 65536.0;
+    if (x != 0) CHECK_NEAR(two.angle, expect_two, 3);
+    CHECK(two.angle >= -16384 && two.angle <= 16384);
+  }
+  std::printf("    worst angle error %.2f units, worst gain error %.5f\n", worst_angle, worst_gain);
+  CHECK(worst_angle <= 3);
+  CHECK(worst_gain < 0.002);
+  CHECK_EQ(cordic_vector(0, 0, true).angle, 0);
+  CHECK(std::abs(cordic_vector(-30000, 0, true).angle) >= 32765);
+  CHECK_NEAR(cordic_vector(-30000, 0, false).angle, 0, 2);
+
+  // Linear vectoring
+  CHECK_NEAR(cordic_linear(1000, 500), 32768, 4);
+  CHECK_NEAR(cordic_linear(200000, -150000), -49152, 4);
+}
+
+MODEL_TEST(loop_log_and_tables) {
+  // Six fraction bits truncate, so LOG is below the true value by at most 2560 log10(65 / 64)
+  for (uint64_t v = 1; v < (1u << 24); v = v * 3 + 1) {
+    double exact = 2560.0 * std::log10(double(v));
+    CHECK(loop_log(v) <= exact + 0.5);
+    CHECK(loop_log(v) >= exact - 2560.0 * std::log10(65.0 / 64.0) - 0.5);
+  }
+  CHECK_EQ(loop_log(65), loop_log(64) + 17);
+  CHECK_EQ(loop_log(1), 0);
+  CHECK_EQ(loop_log(2), 771);
+  CHECK_EQ(loop_cn0_offset(1), 7680);
+  CHECK_EQ(loop_cn0_offset(0), 7680);
+  CHECK_EQ(loop_cn0_offset(20), 4349);
+  CHECK_EQ(loop_gain(0x1000 | 100, 1600), 1600 * 100 / 32);
+  CHECK_EQ(loop_gain(0x0000 | 3, -5), -1);
+}
+
+MODEL_TEST(loop_first_dump_reseeds_from_rates) {
+  LoopEngine engine;
+  LoopDouble reference;
+  Dump d = prompt_dump(20000, 0);
+  LoopOutput out = engine.process(d);
+  CHECK_EQ(out.record.phase_disc, 0);
+  CHECK_EQ(out.record.freq_disc, 0);
+  // Equal early and late leave the linear CORDIC's residual z = 2, so CD = 1
+  CHECK_EQ(out.record.code_disc, 1);
+  CHECK(out.update.carr_apply && out.update.code_apply);
+  CHECK_EQ(out.update.carr_rate, d.carr_rate);
+  CHECK_EQ(out.update.code_rate, d.code_rate);
+  CHECK_EQ(out.update.carr_gen, 1);
+  CHECK(engine.state(7).valid);
+  CHECK(engine.state(7).hvalid);
+  LoopDoubleOutput ref = reference.process(d);
+  CHECK_NEAR(ref.carr_rate * 4294967296.0, d.carr_rate, 1e-6);
+
+  // Firmware mode carries the dump's rates with apply clear
+  Dump fw = prompt_dump(20000, 3000);
+  fw.carr_mode = true;
+  fw.code_mode = true;
+  fw.carr_rate = 999;
+  fw.code_rate = 12345;
+  LoopOutput out_fw = engine.process(fw);
+  CHECK(!out_fw.update.carr_apply && !out_fw.update.code_apply);
+  CHECK_EQ(out_fw.record.carr_rate, 999);
+  CHECK_EQ(out_fw.record.code_rate, 12345u);
+  CHECK(out_fw.record.phase_disc != 0);
+}
+
+MODEL_TEST(loop_zero_power_rule) {
+  LoopEngine engine;
+  Dump d = prompt_dump(20000, 0);
+  for (int k = 0; k < 25; ++k) engine.process(d);
+  LoopState before = engine.state(7);
+  CHECK(before.lock.phase);
+  CHECK(before.cn0 > 0);
+
+  Dump zero = d;
+  for (auto& tap : zero.corr) tap = {0, 0};
+  zero.carr_rate = 111111;
+  zero.code_rate = 222222;
+  LoopOutput out = engine.process(zero);
+  CHECK(out.record.zero_power);
+  CHECK_EQ(out.record.phase_disc, 0);
+  CHECK_EQ(out.record.freq_disc, 0);
+  CHECK_EQ(out.record.code_disc, 0);
+  CHECK(!out.update.carr_apply && !out.update.code_apply);
+  CHECK_EQ(out.update.carr_rate, 111111);
+  CHECK_EQ(out.update.code_rate, 222222u);
+  CHECK(!out.update.lock.phase && !out.update.lock.freq && !out.update.lock.code);
+  CHECK_EQ(out.update.cn0, before.cn0);
+  LoopState after = engine.state(7);
+  CHECK_EQ(after.vel, before.vel);
+  CHECK_EQ(after.acc, before.acc);
+  CHECK_EQ(after.cint, before.cint);
+  CHECK(!after.hvalid);
+  CHECK_EQ(after.wcnt, before.wcnt);
+
+  LoopDouble reference;
+  LoopDoubleOutput ref = reference.process(zero);
+  CHECK(ref.zero_power && !ref.carr_apply && ref.phase_disc == 0);
+}
+
+MODEL_TEST(loop_lock_counters) {
+  LoopEngine engine;
+  Dump in_phase = prompt_dump(20000, 0);
+  Dump out_phase = prompt_dump(0, 20000);
+  in_phase.disc_four_quadrant = out_phase.disc_four_quadrant = true;
+  engine.process(in_phase);
+  CHECK(!engine.state(7).lock.phase);
+  engine.process(in_phase);
+  CHECK(!engine.state(7).lock.phase);
+  engine.process(in_phase);
+  CHECK(engine.state(7).lock.phase);
+  engine.process(out_phase);
+  CHECK(engine.state(7).lock.phase);
+  CHECK_EQ(engine.state(7).pcnt, 2);
+  engine.process(out_phase);
+  engine.process(out_phase);
+  CHECK(!engine.state(7).lock.phase);
+  CHECK_EQ(engine.state(7).pcnt, 0);
+}
+
+MODEL_TEST(loop_cn0_fixed_double_and_truth) {
+  LoopEngine engine;
+  LoopDouble reference;
+  std::mt19937_64 rng(11);
+  std::normal_distribution<double> noise(0.0, 1000.0);
+  double amplitude = std::sqrt(2.0 * 1e6 * 1e-3 * 1e4);
+  double sum = 0;
+  int windows = 0;
+  for (int k = 0; k < 16 * 40; ++k) {
+    Dump d = prompt_dump(amplitude + noise(rng), noise(rng));
+    d.loop.cn0_window = 16;
+    LoopOutput out = engine.process(d);
+    LoopDoubleOutput ref = reference.process(d);
+    if (k % 16 == 15) {
+      CHECK_NEAR(out.update.cn0 / 256.0, ref.cn0_dbhz, 0.3);
+      sum += ref.cn0_dbhz;
+      ++windows;
+    }
+  }
+  std::printf("    mean C/N0 %.2f dB-Hz over %d windows (truth 40)\n", sum / windows, windows);
+  CHECK_NEAR(sum / windows, 40.0, 1.0);
+  CHECK(engine.state(7).lock.code);
+
+  // A clean prompt saturates the estimate
+  LoopEngine clean;
+  for (int k = 0; k < 16; ++k) clean.process(prompt_dump(8000, 0));
+  CHECK_EQ(clean.state(7).cn0, 65535);
+}
+
+MODEL_TEST(loop_fixed_tracks_double) {
+  LoopEngine engine;
+  LoopDouble reference;
+  std::mt19937_64 rng(5);
+  std::normal_distribution<double> noise(0.0, 300.0);
+  double phase = 0.05;
+  double worst_carr = 0;
+  double worst_code = 0;
+  double moved = 0;
+  for (int k = 0; k < 300; ++k) {
+    phase += 0.002;
+    Dump d = prompt_dump(20000 * std::cos(2 * M_PI * phase) + noise(rng),
+                         20000 * std::sin(2 * M_PI * phase) + noise(rng), 1.2);
+    d.disc_four_quadrant = true;
+    LoopOutput out = engine.process(d);
+    LoopDoubleOutput ref = reference.process(d);
+    worst_carr = std::max(worst_carr, std::fabs(out.update.carr_rate - ref.carr_rate * 4294967296.0));
+    worst_code = std::max(worst_code, std::fabs(double(out.update.code_rate) - ref.code_rate * 4294967296.0));
+    moved = std::max(moved, std::fabs(out.update.carr_rate - double(d.carr_rate)));
+    CHECK_NEAR(out.record.phase_disc / 65536.0, ref.phase_disc, 4.0 / 65536);
+    CHECK_NEAR(out.record.code_disc / 16384.0, ref.code_disc, 4.0 / 16384);
+  }
+  std::printf("    carrier rate moved %.0f, worst fixed-double gap %.1f (carrier) %.1f (code)\n", moved,
+              worst_carr, worst_code);
+  CHECK(moved > 1000);
+  CHECK(worst_carr < 0.01 * moved + 20);
+  CHECK(worst_code < 0.01 * moved + 20);
+}
