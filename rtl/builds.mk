@@ -9,4 +9,5 @@ BUILDS ?= \
   olt_time:rtl/olt_time.f \
   olt_codemem:rtl/olt_codemem.f \
   olt_dma:rtl/olt_dma.f \
-  olt_dfe:rtl/olt_dfe.f
+  olt_dfe:rtl/olt_dfe.f \
+  olt_loop:rtl/olt_loop.f

@@ -5,3 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*olt_pkg.sv"
 
 // Assertions sample the reset in disable iff, which is not a second flop reset
 lint_off -rule SYNCASYNCNET
+
+// Loop pipeline contexts carry each field only through the stages that use it, and struct ports are read in part
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/*.sv"

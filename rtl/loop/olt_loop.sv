@@ -1,0 +1,482 @@
+// Loop engine
+
+module olt_loop
+  import olt_pkg::*;
+  import olt_loop_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          srst_req_i,
+    input  logic          dump_valid_i,
+    output logic          dump_ready_o,
+    input  olt_dump_t     dump_i,
+    output logic          update_valid_o,
+    output olt_update_t   update_o,
+    output logic          rec_valid_o,
+    input  logic          rec_ready_i,
+    output olt_dump_rec_t rec_o,
+    input  olt_csr_req_t  csr_req_i,
+    output olt_csr_rsp_t  csr_rsp_o,
+    output logic          drop_o
+);
+
+  `include "olt_assert.svh"
+
+  localparam int unsigned DumpWidth = $bits(olt_dump_t);
+  localparam logic [ApbAddrWidth-1:0] DropCountAddr = LoopBase;
+
+  typedef struct packed {
+    logic [ChannelWidth-1:0] channel;
+    logic [TagWidth-1:0] tag;
+    logic zero;
+  } top_stage_t;
+
+  // Service grid
+  logic [GridPhaseWidth-1:0] phase_q;
+  logic running_q;
+  logic accept;
+  logic [TagWidth-1:0] tag_q;
+
+  // Pipeline
+  logic [LastStage:0] valid_q;
+  top_stage_t [LastStage:0] stage_q;
+  olt_dump_t dump_q;
+
+  // Per-channel state
+  logic [NumChannels-1:0] chan_valid_q;
+  logic state_en;
+  logic state_we;
+  logic [StateAddrWidth-1:0] state_addr;
+  olt_loop_state_t state_wdata;
+  olt_loop_state_t state_rdata;
+  logic [StateWidth-1:0] state_rdata_raw;
+
+  // Dump buffer
+  logic buffer_re;
+  logic [TagWidth-1:0] buffer_raddr;
+  logic [DumpWidth-1:0] buffer_rdata_raw;
+  olt_dump_t buffer_rdata;
+
+  // Stage 0 decisions
+  logic chan_valid;
+  logic zero_power;
+  logic carr_reseed;
+  logic code_reseed;
+  logic clear_all;
+  logic clear_windows;
+  olt_hist_t hist_eff;
+  olt_lock_state_t lock_eff;
+
+  // Unit results
+  olt_cordic_req_t disc_cordic_req;
+  olt_cordic_req_t lock_cordic_req;
+  olt_cordic_req_t cordic_req;
+  logic cordic_rsp_valid;
+  olt_cordic_rsp_t cordic_rsp;
+  logic signed [DiscWidth-1:0] phase_disc;
+  logic signed [DiscWidth-1:0] freq_disc;
+  logic freq_hold;
+  logic signed [DiscWidth-1:0] code_disc;
+  logic signed [DiscWidth-1:0] phase_final;
+  logic signed [DiscWidth-1:0] freq_final;
+  logic signed [DiscWidth-1:0] code_final;
+  olt_hist_t hist_final;
+  olt_lock_state_t lock_final;
+  logic signed [RateWidth-1:0] carr_rate;
+  logic carr_apply;
+  logic [RateWidth-1:0] code_rate;
+  logic code_apply;
+  olt_loop_integ_t integ_final;
+
+  // Outputs
+  logic update_valid_q;
+  olt_update_t update_q;
+  olt_dump_rec_t rec_q;
+  logic drop_q;
+  logic [31:0] drop_count_q;
+  olt_csr_rsp_t csr_rsp_q;
+
+  // Accept one dump per service interval
+  assign dump_ready_o = running_q && (phase_q == '0) && !srst_req_i;
+  assign accept = dump_valid_i && dump_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+      running_q <= 1'b0;
+      tag_q <= '0;
+      valid_q <= '0;
+    end else begin
+      phase_q   <= phase_q + 1'b1;
+      running_q <= 1'b1;
+      if (srst_req_i) begin
+        valid_q <= '0;
+      end else begin
+        valid_q <= {valid_q[LastStage-1:0], accept};
+      end
+      if (accept) begin
+        tag_q <= tag_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      dump_q <= dump_i;
+      stage_q[0].channel <= dump_i.channel;
+      stage_q[0].tag <= tag_q;
+    end
+    stage_q[0].zero <= '0;
+    for (int unsigned s = 1; s <= LastStage; s++) begin
+      stage_q[s] <= stage_q[s-1];
+    end
+    stage_q[1].zero <= zero_power;
+  end
+
+  // Keep the dump for the configuration and the record. It is read back where the units need
+  // it instead of being carried along the pipeline.
+  olt_ram_1r1w #(
+      .Width(DumpWidth),
+      .Depth(BufferDepth)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .we_i   (accept),
+      .waddr_i(tag_q),
+      .wdata_i(dump_i),
+      .re_i   (buffer_re),
+      .raddr_i(buffer_raddr),
+      .rdata_o(buffer_rdata_raw)
+  );
+
+  always_comb begin
+    buffer_re = valid_q[StageConfig] || valid_q[StageLateConfig] || valid_q[StageRecordRead];
+    buffer_raddr = stage_q[StageRecordRead].tag;
+    if (valid_q[StageConfig]) begin
+      buffer_raddr = stage_q[StageConfig].tag;
+    end else if (valid_q[StageLateConfig]) begin
+      buffer_raddr = stage_q[StageLateConfig].tag;
+    end
+  end
+
+  assign buffer_rdata = olt_dump_t'(buffer_rdata_raw);
+
+  // Schedule the state RAM: read at accept and before the filter, write at the end
+  always_comb begin
+    state_en   = 1'b0;
+    state_we   = 1'b0;
+    state_addr = '0;
+    if (accept) begin
+      state_en   = 1'b1;
+      state_addr = StateAddrWidth'(dump_i.channel);
+    end else if (valid_q[StageStateRead]) begin
+      state_en   = 1'b1;
+      state_addr = StateAddrWidth'(stage_q[StageStateRead].channel);
+    end else if (valid_q[StageWrite]) begin
+      state_en   = 1'b1;
+      state_we   = 1'b1;
+      state_addr = StateAddrWidth'(stage_q[StageWrite].channel);
+    end
+  end
+
+  olt_ram_1p #(
+      .Width(StateWidth),
+      .Depth(NumChannels)
+  ) u_state (
+      .clk_i  (clk_i),
+      .en_i   (state_en),
+      .we_i   (state_we),
+      .addr_i (state_addr),
+      .wdata_i(state_wdata),
+      .rdata_o(state_rdata_raw)
+  );
+
+  assign state_rdata = olt_loop_state_t'(state_rdata_raw);
+
+  // Decide reseeds and clears
+  always_comb begin
+    chan_valid = chan_valid_q[stage_q[0].channel];
+    zero_power = 1'b1;
+    for (int unsigned t = 0; t < NumTaps; t++) begin
+      if ((dump_q.corr[t].i != '0) || (dump_q.corr[t].q != '0)) begin
+        zero_power = 1'b0;
+      end
+    end
+    carr_reseed = (dump_q.carr_mode == LoopHardware) &&
+        (!chan_valid || (dump_q.carr_gen != state_rdata.carr_gen) ||
+         (state_rdata.carr_mode == LoopFirmware));
+    code_reseed = (dump_q.code_mode == LoopHardware) &&
+        (!chan_valid || (dump_q.code_gen != state_rdata.code_gen) ||
+         (state_rdata.code_mode == LoopFirmware));
+    clear_all = !chan_valid || carr_reseed || code_reseed;
+    clear_windows = clear_all || (dump_q.int_len != state_rdata.int_len);
+
+    hist_eff.hvalid = state_rdata.hvalid && !clear_windows && !zero_power;
+    hist_eff.hist_i = state_rdata.hist_i;
+    hist_eff.hist_q = state_rdata.hist_q;
+
+    lock_eff.pcnt = clear_windows ? '0 : state_rdata.pcnt;
+    lock_eff.fcnt = clear_windows ? '0 : state_rdata.fcnt;
+    lock_eff.lock = clear_all ? '0 : state_rdata.lock;
+    lock_eff.cn0 = clear_all ? '0 : state_rdata.cn0;
+    lock_eff.wcnt = clear_windows ? '0 : state_rdata.wcnt;
+    lock_eff.wshift = state_rdata.wshift;
+    lock_eff.sum_i = clear_windows ? '0 : state_rdata.sum_i;
+    lock_eff.sum_q = clear_windows ? '0 : state_rdata.sum_q;
+    lock_eff.power = clear_windows ? '0 : state_rdata.power;
+  end
+
+  // Discriminators
+  olt_loop_disc u_disc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (srst_req_i),
+      .start_i      (valid_q[0]),
+      .corr_i       (dump_q.corr),
+      .zero_i       (zero_power),
+      .disc_i       (dump_q.disc),
+      .int_len_i    (dump_q.int_len),
+      .hist_i       (hist_eff),
+      .cordic_req_o (disc_cordic_req),
+      .cordic_rsp_i (cordic_rsp),
+      .phase_o      (phase_disc),
+      .freq_o       (freq_disc),
+      .freq_hold_o  (freq_hold),
+      .code_o       (code_disc),
+      .phase_final_o(phase_final),
+      .freq_final_o (freq_final),
+      .code_final_o (code_final),
+      .hist_o       (hist_final)
+  );
+
+  // Lock detectors and C/N0
+  olt_lock_cn0 u_lock (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (srst_req_i),
+      .start_i     (valid_q[0]),
+      .prompt_i    (dump_q.corr[TapPrompt]),
+      .zero_i      (zero_power),
+      .disc_i      (dump_q.disc),
+      .int_len_i   (dump_q.int_len),
+      .cn0_window_i(dump_q.loop_cfg.cn0_window),
+      .state_i     (lock_eff),
+      .cfg_i       (buffer_rdata.loop_cfg),
+      .phase_i     (phase_disc),
+      .freq_i      (freq_disc),
+      .freq_hold_i (freq_hold),
+      .cordic_req_o(lock_cordic_req),
+      .cordic_rsp_i(cordic_rsp),
+      .state_o     (lock_final)
+  );
+
+  // Loop filters
+  olt_loop_filter u_filter (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(srst_req_i),
+      .start_i(valid_q[0]),
+      .zero_i(zero_power),
+      .carr_reseed_i(carr_reseed),
+      .code_reseed_i(code_reseed),
+      .dump_i(buffer_rdata),
+      .phase_i(phase_disc),
+      .freq_i(freq_disc),
+      .code_i(code_disc),
+      .integ_i(olt_loop_integ_t'({
+        state_rdata.vel, state_rdata.acc, state_rdata.cint, state_rdata.cref
+      })),
+      .carr_rate_o(carr_rate),
+      .carr_apply_o(carr_apply),
+      .code_rate_o(code_rate),
+      .code_apply_o(code_apply),
+      .integ_o(integ_final)
+  );
+
+  // Shared CORDIC
+  assign cordic_req = disc_cordic_req | lock_cordic_req;
+
+  olt_cordic u_cordic (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (cordic_req),
+      .rsp_valid_o(cordic_rsp_valid),
+      .rsp_o      (cordic_rsp)
+  );
+
+  // Assemble the state word
+  always_comb begin
+    state_wdata.vel = integ_final.vel;
+    state_wdata.acc = integ_final.acc;
+    state_wdata.cint = integ_final.cint;
+    state_wdata.cref = integ_final.cref;
+    state_wdata.hvalid = hist_final.hvalid;
+    state_wdata.hist_i = hist_final.hist_i;
+    state_wdata.hist_q = hist_final.hist_q;
+    state_wdata.pcnt = lock_final.pcnt;
+    state_wdata.fcnt = lock_final.fcnt;
+    state_wdata.lock = lock_final.lock;
+    state_wdata.cn0 = lock_final.cn0;
+    state_wdata.wcnt = lock_final.wcnt;
+    state_wdata.wshift = lock_final.wshift;
+    state_wdata.sum_i = lock_final.sum_i;
+    state_wdata.sum_q = lock_final.sum_q;
+    state_wdata.power = lock_final.power;
+    state_wdata.carr_gen = buffer_rdata.carr_gen;
+    state_wdata.code_gen = buffer_rdata.code_gen;
+    state_wdata.carr_mode = buffer_rdata.carr_mode;
+    state_wdata.code_mode = buffer_rdata.code_mode;
+    state_wdata.int_len = buffer_rdata.int_len;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_valid_q <= '0;
+    end else if (srst_req_i) begin
+      chan_valid_q <= '0;
+    end else if (valid_q[StageWrite]) begin
+      chan_valid_q[stage_q[StageWrite].channel] <= 1'b1;
+    end
+  end
+
+  // Send the update and offer the record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= valid_q[StageWrite] && !srst_req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[StageWrite]) begin
+      update_q.channel <= stage_q[StageWrite].channel;
+      update_q.carr_rate <= carr_rate;
+      update_q.carr_apply <= carr_apply;
+      update_q.code_rate <= code_rate;
+      update_q.code_apply <= code_apply;
+      update_q.carr_gen <= buffer_rdata.carr_gen;
+      update_q.code_gen <= buffer_rdata.code_gen;
+      update_q.lock <= lock_final.lock;
+      update_q.cn0 <= lock_final.cn0;
+
+      rec_q <= '0;
+      rec_q.count <= buffer_rdata.count;
+      rec_q.channel <= stage_q[StageWrite].channel;
+      rec_q.saturated <= buffer_rdata.saturated;
+      rec_q.lock <= lock_final.lock;
+      rec_q.zero_power <= stage_q[StageWrite].zero;
+      rec_q.carr_gen <= buffer_rdata.carr_gen;
+      rec_q.code_gen <= buffer_rdata.code_gen;
+      rec_q.int_len <= buffer_rdata.int_len;
+      rec_q.carr_mode <= buffer_rdata.carr_mode;
+      rec_q.code_mode <= buffer_rdata.code_mode;
+      rec_q.cn0 <= lock_final.cn0;
+      rec_q.corr <= buffer_rdata.corr;
+      rec_q.phase_disc <= phase_final;
+      rec_q.freq_disc <= freq_final;
+      rec_q.code_disc <= code_final;
+      rec_q.carr_rate <= carr_rate;
+      rec_q.code_rate <= code_rate;
+    end
+  end
+
+  assign update_valid_o = update_valid_q;
+  assign update_o = update_q;
+  assign rec_valid_o = update_valid_q;
+  assign rec_o = rec_q;
+
+  // Count records the DMA could not take
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
+      drop_count_q <= '0;
+    end else begin
+      drop_q <= update_valid_q && !rec_ready_i;
+      if (update_valid_q && !rec_ready_i && (drop_count_q != '1)) begin
+        drop_count_q <= drop_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign drop_o = drop_q;
+
+  // Answer register accesses one cycle after they arrive
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_rsp_q <= '0;
+    end else begin
+      csr_rsp_q <= '0;
+      if (csr_req_i.valid && !csr_rsp_q.ready) begin
+        csr_rsp_q.ready <= 1'b1;
+        if (csr_req_i.write ||
+            (csr_req_i.addr[ApbAddrWidth-1:2] != DropCountAddr[ApbAddrWidth-1:2])) begin
+          csr_rsp_q.err <= 1'b1;
+        end else begin
+          csr_rsp_q.rdata <= drop_count_q;
+        end
+      end
+    end
+  end
+
+  assign csr_rsp_o = csr_rsp_q;
+
+  // Shared resources see one use per cycle
+  `OLT_ASSERT(state_port_a, $onehot0({accept, valid_q[StageStateRead], valid_q[StageWrite]}),
+              clk_i, rst_ni)
+  `OLT_ASSERT(buffer_port_a, $onehot0({valid_q[StageConfig], valid_q[StageLateConfig],
+                                       valid_q[StageRecordRead]}), clk_i, rst_ni)
+  `OLT_ASSERT(cordic_port_a, !(disc_cordic_req.valid && lock_cordic_req.valid), clk_i, rst_ni)
+  `OLT_ASSERT(cordic_idle_a, disc_cordic_req.valid || (disc_cordic_req == '0), clk_i, rst_ni)
+  `OLT_ASSERT(cordic_idle_lock_a, lock_cordic_req.valid || (lock_cordic_req == '0), clk_i, rst_ni)
+
+  // CORDIC results arrive where the units take them
+  `OLT_ASSERT(
+      cordic_schedule_a,
+      !(valid_q[StagePromptAngle+CordicLatency] || valid_q[StageEarlyMag+CordicLatency] || valid_q[StageLateMag+CordicLatency] || valid_q[StageFllAngle+CordicLatency]) || cordic_rsp_valid,
+      clk_i, rst_ni)
+
+  // Dumps and register requests hold while they wait, except that a soft reset withdraws the queue
+  `OLT_ASSERT_STABLE_VALID(dump_stable_a, dump_valid_i, dump_ready_o, dump_i, clk_i,
+                           rst_ni && !srst_req_i)
+  `OLT_ASSERT(csr_held_a, !(csr_rsp_q.ready && !csr_req_i.valid), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Track in-flight channels and their age
+  logic [NumChannels-1:0] inflight_q;
+  logic [BufferDepth-1:0][7:0] age_q;
+  logic [BufferDepth-1:0] pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+      pending_q <= '0;
+      age_q <= '0;
+    end else if (srst_req_i) begin
+      inflight_q <= '0;
+      pending_q  <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BufferDepth; b++) begin
+        if (pending_q[b]) begin
+          age_q[b] <= age_q[b] + 1'b1;
+        end
+      end
+      if (valid_q[StageWrite]) begin
+        inflight_q[stage_q[StageWrite].channel] <= 1'b0;
+        pending_q[stage_q[StageWrite].tag] <= 1'b0;
+      end
+      if (accept) begin
+        inflight_q[dump_i.channel] <= 1'b1;
+        pending_q[tag_q] <= 1'b1;
+        age_q[tag_q] <= '0;
+      end
+    end
+  end
+
+  `OLT_ASSERT(channel_once_a, !(accept && inflight_q[dump_i.channel]), clk_i, rst_ni)
+  `OLT_ASSERT(tag_free_a, !(accept && pending_q[tag_q]), clk_i, rst_ni)
+  for (genvar b = 0; b < BufferDepth; b++) begin : gen_age
+    `OLT_ASSERT(latency_bound_a, !pending_q[b] || (age_q[b] < 8'(MaxLatency)), clk_i, rst_ni)
+  end
+`endif
+
+endmodule
