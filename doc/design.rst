@@ -128,8 +128,10 @@ Test probe
 
 ``olt_ctx`` drives an internal signal ``merge_probe`` of type
 ``olt_merge_probe_t``: valid for one cycle per merged update, with the
-channel and the sample count of the frame whose slot merged it. The top-level
-testbench reads it to build the dump-to-update latency histogram. It has no
+channel and the sample count of the frame whose slot merged it. Up to eight
+lanes can merge in one cycle; such merges are reported one per cycle in turn,
+each with the merging frame's count, so a delayed report stays exact. The
+top-level testbench reads it to build the dump-to-update latency histogram. It has no
 effect on the design.
 
 .. include:: design/tracking.rst

@@ -230,7 +230,8 @@ per sample); a larger ``CODE_RATE`` write is refused.
 Chip ``k`` of the code period is the primary chip XOR the secondary bit of
 the current code period. For an LFSR code the primary chip is the XOR of the
 two LFSR outputs. An LFSR with ``N`` stages (1 to 14) has a state ``s`` of
-``N`` bits. Its output is ``s[N-1]``. One step computes the feedback
+``N`` bits (an LFSR whose stage count is 0 or above 14 outputs 0). Its
+output is ``s[N-1]``. One step computes the feedback
 ``f = ^(s & taps)`` and sets ``s = {s[N-2:0], f}``. The state used for chip
 0 of every code period is the LFSR's initial state ``INIT``. The state used
 for chip ``RESET_CHIP`` is also ``INIT`` when ``RESET_CHIP`` is not zero
@@ -287,6 +288,15 @@ second case the block writes ``S`` into ``START_COUNT``, where you can read
 it back. A start with ``START_AT_COUNT`` set and ``S`` less than 128 frames
 after that frame is refused: the channel stays idle, its ``CH_LATE`` bit is
 set and ``IRQ_STATUS.LATE_START`` is set.
+
+``GO`` reads 1 from the cycle after the write completes, while the start is
+still pending, and until the channel is stopped; the state field reads idle
+until the channel's read stage has taken the start. Writing ``GO`` as zero
+before the start is taken cancels it, without a late check. A write to the
+start group that completes after ``GO`` and before the state field reads
+waiting may or may not be taken by that start; the order is free. ``ARM``
+written while a start is pending is accepted and commits at the first
+integration boundary after the start sample.
 
 At the start sample the prompt's code phase is ``(START_CHIP, START_FRAC)``,
 the secondary index is ``START_SEC``, the epoch count is ``START_EPOCH``,
@@ -379,7 +389,10 @@ The latch is held from the epoch frame until the DMA has read it. The
 decision is taken once, on the epoch frame: if the latch is still held, the
 whole epoch is dropped, the drop counter advances and
 ``IRQ_STATUS.EPOCH_DROP`` is set. Every epoch, taken or dropped, advances the
-sequence number.
+sequence number. The decision is taken in the read stage of slot 0 of the
+epoch frame, and a release in that cycle frees the latch in time. The
+sequence number and the dropped count start at zero after reset and keep
+their values through the tracking soft reset.
 
 Register map
 ------------
@@ -506,7 +519,9 @@ second and 64 to 95 in the third.
      - ``LATENCY_MAX``
      - RO
      - Largest dump-to-update latency seen since the last read, in frames
-       (the cycle figure divided by 12); reading clears it
+       (the cycle figure divided by 12); reading clears it. Only the first
+       merge after each dump of the channel is measured. A latency measured
+       in the cycle of a read starts the new maximum.
 
 Loop engine registers (0x00700)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -844,8 +859,10 @@ Soft resets
    * - ``TRACK``
      - Every channel goes to idle and every ``ARM`` clears, dumps in the
        loop engine's queue and pending updates are discarded, and the
-       measurement latch is released. Descriptors, ``CH_POOL`` and the code
-       SRAM keep their contents. Dump records already staged for the DMA
+       measurement latch is released. Descriptors, ``CH_POOL``, ``CH_LATE``,
+       ``LATENCY_MAX``, the code SRAM, and the measurement sequence number
+       and dropped count keep their values. The reset lasts 12 cycles. A
+       hand-off that meets it answers with ``ok`` low. Dump records already staged for the DMA
        are still written. Accesses to descriptors and channel registers
        stall until the reset ends.
    * - ``ACQ``
@@ -875,7 +892,10 @@ Requests that meet
      - The hand-off wins. The channel's pool bit is set while hand-off may
        pick it, so the APB write is refused.
    * - Hand-off and a ``CH_POOL`` write clearing the chosen channel's bit
-     - The hand-off wins and owns the channel; the pool bit ends clear
+     - The hand-off wins and owns the channel; the pool bit ends clear. The
+       hand-off writes the start and update groups of the chosen channel,
+       clears its pool bit and starts it; the start reaches the channel's
+       read stage ``CtrlLatency`` cycles after the hand-off completes.
    * - Loop update and commit in one slot
      - The update merges first, checked against the counts held before the
        commit, and its rates drive the advance from this slot's sample. The

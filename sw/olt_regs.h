@@ -424,9 +424,16 @@ typedef struct {
 #define OLT_DUMP_RECORD_BYTES 64u
 #define OLT_MEAS_RECORD_BYTES 3136u
 
-_Static_assert(sizeof(olt_dump_rec_t) == OLT_DUMP_RECORD_BYTES, "dump record size");
-_Static_assert(sizeof(olt_meas_hdr_t) == 64u, "measurement header size");
-_Static_assert(sizeof(olt_meas_entry_t) == 32u, "measurement entry size");
-_Static_assert(sizeof(olt_meas_rec_t) == OLT_MEAS_RECORD_BYTES, "measurement record size");
+/* Record size checks, usable from C and C++ */
+#ifdef __cplusplus
+#define OLT_STATIC_ASSERT(cond, msg) static_assert(cond, msg)
+#else
+#define OLT_STATIC_ASSERT(cond, msg) _Static_assert(cond, msg)
+#endif
+
+OLT_STATIC_ASSERT(sizeof(olt_dump_rec_t) == OLT_DUMP_RECORD_BYTES, "dump record size");
+OLT_STATIC_ASSERT(sizeof(olt_meas_hdr_t) == 64u, "measurement header size");
+OLT_STATIC_ASSERT(sizeof(olt_meas_entry_t) == 32u, "measurement entry size");
+OLT_STATIC_ASSERT(sizeof(olt_meas_rec_t) == OLT_MEAS_RECORD_BYTES, "measurement record size");
 
 #endif
