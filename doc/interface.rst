@@ -130,7 +130,9 @@ and changes no state when it hits an unmapped address, writes a read-only
 register, writes with a strobe low, or breaks a rule of the register it
 targets (listed with the register). A refused read returns zero. While a
 soft reset of a unit is in progress, accesses to that unit's registers are
-stalled until it ends.
+stalled until it ends. A write that the register file refuses by itself (a
+strobe low or an unmapped address) completes at once with ``pslverr_o``,
+because nothing behind it is touched.
 
 Time base and the frame
 -----------------------
@@ -738,7 +740,9 @@ with the same layout.
      - ``CTRL``
      - RW
      - bit 0 ``ENABLE``; bits 15:8 ``IRQ_COUNT`` (1 to 255, 0 acts as 1).
-       ``BASE`` and ``SIZE`` writes are refused while ``ENABLE`` is set.
+       ``BASE`` and ``SIZE`` writes are refused while ``ENABLE`` is set or
+       while records of the ring are in flight. A ``SIZE`` write also sets
+       ``WR_IDX``, ``RD_IDX`` and the allocation index to zero.
    * - +0x18
      - ``IRQ_TIMEOUT``
      - RW
