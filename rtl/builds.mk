@@ -10,4 +10,5 @@ BUILDS ?= \
   olt_codemem:rtl/olt_codemem.f \
   olt_dma:rtl/olt_dma.f \
   olt_dfe:rtl/olt_dfe.f \
-  olt_loop:rtl/olt_loop.f
+  olt_loop:rtl/olt_loop.f \
+  olt_acq:rtl/olt_acq.f

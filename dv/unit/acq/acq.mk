@@ -1,0 +1,28 @@
+# Acquisition unit testbench: acq_test, acq_speed, acq_trials
+
+ACQ_BUILD := $(BUILD)/acq
+ACQ_BENCH := $(ACQ_BUILD)/obj/Vtb_acq
+ACQ_RTL := $(shell grep -v '^+' rtl/olt_acq.f)
+ACQ_TB := dv/unit/acq/tb_acq.sv dv/unit/acq/tb_acq.cpp
+
+.PHONY: acq_bench acq_test acq_speed acq_trials
+
+acq_bench: $(ACQ_BENCH)
+
+$(ACQ_BENCH): rtl/olt_acq.f $(ACQ_RTL) $(ACQ_TB)
+	@mkdir -p $(ACQ_BUILD)
+	$(VERILATOR) --cc --exe --build -j 2 -O2 --assert -Wno-fatal -Wno-lint \
+	  -CFLAGS "-O2 -std=c++17" -Mdir $(ACQ_BUILD)/obj -f rtl/olt_acq.f \
+	  $(ACQ_TB) --top-module tb_acq -o Vtb_acq
+
+acq_test: $(ACQ_BENCH)
+	python3 dv/unit/acq/acq_run.py test --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/test
+
+acq_speed: $(ACQ_BENCH)
+	python3 dv/unit/acq/acq_run.py speed --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/speed
+
+acq_trials: $(ACQ_BENCH)
+	python3 dv/unit/acq/acq_run.py trials --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/trials
+
+.PHONY: acq_test_build
+acq_test_build: $(ACQ_BENCH)

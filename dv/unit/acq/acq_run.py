@@ -1,0 +1,496 @@
+#!/usr/bin/env python3
+"""Run the acquisition unit tests, the search-time check and the seeded trials."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+import numpy as np
+
+import acq_model as model
+
+BASE = 0x500
+SEARCH_CYCLE_LIMIT = 1_920_000
+CA_RATE = 1.023e6
+SNAP_STEP_HZ = 500.0
+
+
+def rate_word(value):
+    return int(round(value * model.TWO32)) & 0xFFFFFFFF
+
+
+class Search:
+    """One search: its register settings, signal and expected results."""
+
+    def __init__(self, name, workdir, code_len, lfsr, chips, chip_rate, num_bins, coh_len, ncoh,
+                 code_src=0, mem_slot=0, ho_en=True, excl=3, thresh=0x30):
+        self.name = name
+        self.workdir = workdir
+        self.code_len = code_len
+        self.two_l = 2 * code_len
+        self.lfsr = lfsr
+        self.chips = chips
+        self.chip_rate = chip_rate
+        self.num_bins = num_bins
+        self.coh_len = coh_len
+        self.ncoh = ncoh
+        self.code_src = code_src
+        self.mem_slot = mem_slot
+        self.ho_en = ho_en
+        self.excl = excl
+        self.thresh = thresh
+        self.resample = rate_word(2 * chip_rate / model.FS)
+        snap_rate = self.resample / model.TWO32 * model.FS
+        self.bin_step = rate_word(SNAP_STEP_HZ / snap_rate)
+        self.bin_centre = 0
+        self.shift = 3
+        self.ho_carr_step = rate_word(SNAP_STEP_HZ / model.FS)
+        self.ho_code_rate = rate_word(chip_rate / model.FS)
+        self.ho_code_step = rate_word(chip_rate * SNAP_STEP_HZ / model.L1_HZ / model.FS)
+
+    def writes(self):
+        cfg = (self.code_src << 1) | (int(self.ho_en) << 3) | (self.shift << 4) | (self.mem_slot << 8)
+        regs = [
+            (0x04, cfg),
+            (0x08, self.code_len),
+            (0x0C, self.lfsr[0]["taps"] | (self.lfsr[0]["stages"] << 16)),
+            (0x10, self.lfsr[0]["init"] | (self.lfsr[0]["reset_chip"] << 16)),
+            (0x14, self.lfsr[1]["taps"] | (self.lfsr[1]["stages"] << 16)),
+            (0x18, self.lfsr[1]["init"] | (self.lfsr[1]["reset_chip"] << 16)),
+            (0x1C, 0),
+            (0x20, self.resample),
+            (0x24, self.bin_centre),
+            (0x28, self.bin_step),
+            (0x2C, self.num_bins | (self.coh_len << 8) | (self.ncoh << 16)),
+            (0x30, self.thresh | (self.excl << 16)),
+            (0x38, (1 << 8) | (2 << 16)),
+            (0x3C, 0),
+            (0x40, self.ho_carr_step),
+            (0x44, self.ho_code_rate),
+            (0x48, self.ho_code_step),
+        ]
+        return [f"w {BASE + off:x} {val & 0xFFFFFFFF:x}" for off, val in regs]
+
+
+RESULT_REGS = [0x570, 0x574, 0x578, 0x57C, 0x580, 0x584] + \
+    [0x590 + 0x10 * k + w for k in range(4) for w in (0, 4, 8)]
+
+
+def run_bench(binary, search, samples, script_lines, max_cycles, codemem=None):
+    script = os.path.join(search.workdir, f"{search.name}.script")
+    with open(script, "w") as handle:
+        handle.write("\n".join(script_lines) + "\n")
+    cmd = [binary, "--samples", samples, "--script", script, "--max-cycles", str(max_cycles)]
+    if codemem:
+        cmd += ["--codemem", codemem]
+    print(f"[{search.name}] running {' '.join(cmd)}", flush=True)
+    proc = subprocess.run(cmd, capture_output=True, text=True)
+    log = proc.stdout + proc.stderr
+    with open(os.path.join(search.workdir, f"{search.name}.log"), "w") as handle:
+        handle.write(log)
+    return proc.returncode, log
+
+
+def parse(log):
+    regs = {}
+    for match in re.finditer(r"reg 0x([0-9a-f]+) = 0x([0-9a-f]+)", log):
+        regs[int(match.group(1), 16)] = int(match.group(2), 16)
+    captures = [(int(m.group(1)), int(m.group(2)))
+                for m in re.finditer(r"capture count=(\d+) frac=(\d+)", log)]
+    handoff = None
+    match = re.search(r"handoff chip=(\d+) frac=(\d+) count=(\d+) carr=(\d+) code=(\d+) "
+                      r"lfsr1=(\d+) lfsr2=(\d+) at_count=(\d+)", log)
+    if match:
+        handoff = [int(x) for x in match.groups()]
+    done = re.search(r"done cycle=(\d+) after_capture=(\d+) handoff_fail=(\d)", log)
+    lead = re.search(r"handoff_lead frames=(-?\d+)", log)
+    return regs, captures, handoff, done, lead
+
+
+def peaks_from(regs):
+    peaks = []
+    for k in range(4):
+        pos = regs[0x590 + 0x10 * k]
+        freq = regs[0x594 + 0x10 * k]
+        peaks.append(dict(phase=pos & 0x7FFF, bin=(pos >> 16) & 0x7F,
+                          freq=freq - (1 << 32) if freq >> 31 else freq,
+                          mag=regs[0x598 + 0x10 * k]))
+    return peaks
+
+
+class Checker:
+    def __init__(self, name):
+        self.name = name
+        self.failures = 0
+
+    def check(self, condition, text):
+        print(f"[{self.name}] {'ok  ' if condition else 'FAIL'} {text}", flush=True)
+        if not condition:
+            self.failures += 1
+
+
+def expected_search(search, capture, captures):
+    """Grid, peaks, floor and refined peak 0 of the specification."""
+    rep = model.replica(search.chips, False)
+    period_len = search.coh_len * search.two_l
+    per_capture = 20480 // period_len
+    multi = search.ncoh > per_capture
+    ncap = -(-search.ncoh // per_capture) if multi else 1
+    cap_len = per_capture * period_len
+    passes = (search.two_l + 1023) // 1024
+    cache = {}
+
+    def snap(index):
+        if index not in cache:
+            count, frac = captures[index]
+            capture.check_alignment(captures[0], captures[index])
+            cache[index] = capture.snapshot(count, frac, cap_len)
+        return cache[index]
+
+    grid = [np.zeros(search.two_l, dtype=np.int64) for _ in range(search.num_bins)]
+    used = 0
+    for q in range(passes):
+        for b in range(search.num_bins):
+            u = 2 * b - (search.num_bins - 1)
+            if multi:
+                snaps = [snap(used + j) for j in range(ncap)]
+                used += ncap
+            else:
+                snaps = [snap(0)]
+            total = model.dwell(snaps, u, dict(bin_centre=search.bin_centre,
+                                               bin_step=search.bin_step), rep, period_len,
+                                search.ncoh)
+            lo = 1024 * q
+            grid[b][lo:lo + 1024] = total[lo:lo + 1024]
+    if not multi:
+        used = 1
+    peaks = model.peak_lists(grid, search.two_l, search.num_bins, search.excl)
+    floor = model.noise_floor(grid, search.two_l, search.num_bins)
+
+    # Refinement of peak 0
+    best = dict(peaks[0])
+    cap_index = 0
+    q = best["phase"] >> 10
+    offsets = [-2, -1, 0, 1, 2] if multi else [-1, 1]
+    first = True
+    for off in offsets:
+        u = peaks[0]["freq"] + off
+        if multi:
+            snaps = [snap(used + j) for j in range(ncap)]
+            start_index = used
+            used += ncap
+        else:
+            snaps = [snap(0)]
+            start_index = 0
+        total = model.dwell(snaps, u, dict(bin_centre=search.bin_centre,
+                                           bin_step=search.bin_step), rep, period_len,
+                            search.ncoh)
+        lo = 1024 * q
+        hi = min(lo + 1024, search.two_l)
+        seg = total[lo:hi]
+        p = lo + int(np.argmax(seg))
+        mag = int(seg.max())
+        if (multi and first) or mag > best["mag"]:
+            best = dict(phase=p, bin=peaks[0]["bin"], freq=u, mag=mag)
+            cap_index = start_index
+        first = False
+    peaks = [best] + peaks[1:]
+    return peaks, floor, captures[cap_index], used
+
+
+def check_search(chk, search, capture, regs, captures, handoff, lead, pool_channel):
+    peaks, floor, (cap_count, cap_frac), used = expected_search(search, capture, captures)
+    got = peaks_from(regs)
+    chk.check(len(captures) == used, f"captures taken {len(captures)}, expected {used}")
+    for k in range(4):
+        chk.check(got[k] == peaks[k], f"peak {k} {got[k]} expected {peaks[k]}")
+    chk.check(regs[0x574] == floor, f"noise floor {regs[0x574]} expected {floor}")
+    got_count = regs[0x578] | (regs[0x57C] << 32)
+    chk.check(got_count == cap_count and regs[0x580] == cap_frac,
+              f"capture count {got_count}/{regs[0x580]} expected {cap_count}/{cap_frac}")
+    detect = peaks[0]["mag"] * 16 >= search.thresh * floor
+    status = regs[0x570]
+    chk.check(((status >> 4) & 1) == detect, f"detect {(status >> 4) & 1} expected {int(detect)}")
+    if search.ho_en and detect:
+        chk.check(handoff is not None, "hand-off request presented")
+        if handoff:
+            chip, frac, start, carr, code, lfsr1, lfsr2, at_count = handoff
+            u = peaks[0]["freq"]
+            code_rate = (search.ho_code_rate + ((u * search.ho_code_step) >> 1)) & 0xFFFFFFFF
+            carr_rate = (0 + ((u * search.ho_carr_step) >> 1)) & 0xFFFFFFFF
+            exp_chip, exp_frac = model.handoff_phase(search.two_l, search.code_len,
+                                                     peaks[0]["phase"], cap_frac, cap_count,
+                                                     start, code_rate)
+            chk.check((chip, frac) == (exp_chip, exp_frac),
+                      f"hand-off start chip {chip}.{frac} expected {exp_chip}.{exp_frac}")
+            chk.check(code == code_rate and carr == carr_rate,
+                      f"hand-off rates {carr}/{code} expected {carr_rate}/{code_rate}")
+            target = (chip - 21) % search.code_len
+            states = model.lfsr_state_at(search.lfsr, target)
+            chk.check([lfsr1, lfsr2] == states, f"hand-off LFSR states {lfsr1},{lfsr2} "
+                      f"expected {states[0]},{states[1]}")
+            chk.check(at_count == 1, "hand-off sets START_AT_COUNT")
+            lead_frames = int(lead.group(1)) if lead else -1
+            chk.check(2048 <= lead_frames <= 4096, f"start sample {lead_frames} frames ahead")
+            ok = pool_channel >= 0
+            chk.check(((status >> 5) & 1) == 1 and ((status >> 6) & 1) == int(ok),
+                      f"hand-off status done={(status >> 5) & 1} ok={(status >> 6) & 1}")
+            if ok:
+                chk.check(((status >> 8) & 0x7F) == pool_channel,
+                          f"hand-off channel {(status >> 8) & 0x7F}")
+    return peaks
+
+
+def truth_check(chk, search, regs, code_phase, rate, doppler):
+    got = peaks_from(regs)[0]
+    count = regs[0x578] | (regs[0x57C] << 32)
+    frac = regs[0x580]
+    est = ((frac / model.TWO32 - got["phase"]) / 2.0) % search.code_len
+    truth = model.true_phase(code_phase, rate, count, search.code_len)
+    err = (est - truth + search.code_len / 2) % search.code_len - search.code_len / 2
+    ferr = got["freq"] * SNAP_STEP_HZ / 2 - doppler
+    good = abs(err) <= 0.5 and abs(ferr) <= 250
+    return good, err, ferr
+
+
+def ca_search(workdir, name, prn, num_bins, coh_len, ncoh, **kwargs):
+    lfsr, chips = model.ca_lfsr_config(prn)
+    return Search(name, workdir, 1023, lfsr, chips, CA_RATE, num_bins, coh_len, ncoh, **kwargs)
+
+
+def samples_needed(search, captures_expected):
+    period_len = search.coh_len * search.two_l
+    cap_len = (20480 // period_len) * period_len
+    per_capture = (cap_len + search.two_l) * model.TWO32 / search.resample
+    return int(per_capture * captures_expected + 600_000)
+
+
+def test_multi(binary, workdir):
+    """A 3 ms x 4 dwell: two captures per bin, refinement on fresh captures, hand-off."""
+    chk = Checker("dwell_3ms_x4")
+    search = ca_search(workdir, "dwell_3ms_x4", 7, 3, 3, 4)
+    code_phase, doppler = 311.3, 180.0
+    n = samples_needed(search, 2 * 3 * 2 + 5 * 2)
+    path = os.path.join(workdir, "dwell.bin")
+    print(f"[{search.name}] generating {n} samples", flush=True)
+    model.make_signal(path, n, search.chips, CA_RATE, code_phase, doppler, 45.0, 11)
+    lines = search.writes() + ["pool 9", "start", "wait_done"] + \
+        [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 40_000_000)
+    chk.check(rc == 0, f"bench exit {rc}")
+    if rc != 0:
+        print(log[-2000:])
+        return chk.failures
+    regs, captures, handoff, done, lead = parse(log)
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    check_search(chk, search, capture, regs, captures, handoff, lead, 9)
+    rate = CA_RATE * (1 + doppler / model.L1_HZ) / model.FS
+    good, err, ferr = truth_check(chk, search, regs, code_phase, rate, doppler)
+    chk.check(good, f"found the signal, phase error {err:.3f} chip, frequency error {ferr:.0f} Hz")
+    return chk.failures
+
+
+def test_511(binary, workdir):
+    """A 511-chip memory-code search, a command while busy and a full hand-off pool."""
+    chk = Checker("code_511")
+    lfsr, chips = model.glonass_code()
+    search = Search("code_511", workdir, 511, lfsr, chips, 0.511e6, 5, 1, 2, code_src=1,
+                    mem_slot=3)
+    codemem = os.path.join(workdir, "code_511.mem")
+    with open(codemem, "w") as handle:
+        for w in range((511 + 31) // 32):
+            word = 0
+            for b in range(32):
+                k = 32 * w + b
+                if k < 511:
+                    word |= int(chips[k]) << b
+            handle.write(f"{320 * 3 + w:x} {word:x}\n")
+    code_phase, doppler = 123.6, -620.0
+    n = samples_needed(search, 1) + 1_000_000
+    path = os.path.join(workdir, "code_511.bin")
+    print(f"[{search.name}] generating {n} samples", flush=True)
+    model.make_signal(path, n, chips, 0.511e6, code_phase, doppler, 48.0, 12)
+    lines = search.writes() + ["pool -1", "start", "run 2000", "start", "r 570",
+                               f"werr {BASE + 0x2C:x} 10105", "wait_done"] + \
+        [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 20_000_000, codemem)
+    chk.check(rc == 0, f"bench exit {rc}")
+    if rc != 0:
+        print(log[-2000:])
+        return chk.failures
+    regs, captures, handoff, done, lead = parse(log)
+    busy_status = [int(m.group(1), 16) for m in re.finditer(r"reg 0x570 = 0x([0-9a-f]+)", log)]
+    chk.check((busy_status[0] & 0x5) == 0x5, f"start while busy: status 0x{busy_status[0]:x} "
+              "shows BUSY and ERROR")
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    check_search(chk, search, capture, regs, captures, handoff, lead, -1)
+    chk.check(done is not None and done.group(3) == "1", "hand-off failure event raised")
+    status = regs[0x570]
+    chk.check((status & 0x2) and not (status & 0x1), f"search done, status 0x{status:x}")
+    rate = 0.511e6 * (1 + doppler / model.L1_HZ) / model.FS
+    good, err, ferr = truth_check(chk, search, regs, code_phase, rate, doppler)
+    chk.check(good, f"found the signal, phase error {err:.3f} chip, frequency error {ferr:.0f} Hz")
+    return chk.failures
+
+
+def test_boc(binary, workdir):
+    """A BOC(1,1) search runs twice, a quarter chip apart, and keeps the stronger run."""
+    chk = Checker("boc")
+    lfsr, chips = model.glonass_code()
+    search = Search("boc", workdir, 511, lfsr, chips, 0.511e6, 5, 1, 2, ho_en=False)
+    path = os.path.join(workdir, "boc.bin")
+    code_phase, doppler = 200.25, 410.0
+    n = 2 * samples_needed(search, 1) + 1_000_000
+    model.make_signal(path, n, chips, 0.511e6, code_phase, doppler, 48.0, 14, boc=True)
+    lines = search.writes() + [f"w {BASE + 0x04:x} {(1 << 2) | (3 << 4):x}", "start",
+                               "wait_done"] + [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 10_000_000)
+    chk.check(rc == 0, f"bench exit {rc}")
+    regs, captures, _, _, _ = parse(log)
+    chk.check(len(captures) == 2, f"two captures, one per run ({len(captures)})")
+    if len(captures) == 2:
+        capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+        half = (captures[0][1] + (captures[1][0] - captures[0][0]) * search.resample) % model.TWO32
+        offset = (captures[1][1] - half) % model.TWO32
+        chk.check(offset == 1 << 31, f"second run a quarter chip later (offset {offset:#x})")
+    rate = 0.511e6 * (1 + doppler / model.L1_HZ) / model.FS
+    if 0x578 in regs:
+        good, err, ferr = truth_check(chk, search, regs, code_phase, rate, doppler)
+        chk.check(good, f"found the signal in run {(regs[0x570] >> 7) & 1}, phase error "
+                  f"{err:+.3f} chip, frequency error {ferr:+.0f} Hz")
+    os.remove(path)
+    return chk.failures
+
+
+def test_refused(binary, workdir):
+    """A 2 ms coherent length on a 10.23 Mcps code is refused."""
+    chk = Checker("refused")
+    lfsr = [dict(taps=0x3, stages=13, init=0x1FFF, reset_chip=8190),
+            dict(taps=0x1B, stages=13, init=0x1FFF, reset_chip=0)]
+    search = Search("refused", workdir, 10230, lfsr, np.zeros(10230, dtype=np.int64), 10.23e6,
+                    41, 2, 1)
+    path = os.path.join(workdir, "refused.bin")
+    np.zeros(2 * 200_000, dtype=np.int8).tofile(path)
+    lines = search.writes() + ["start", "run 400", "r 570", "r 584"]
+    rc, log = run_bench(binary, search, path, lines, 1_000_000)
+    chk.check(rc == 0, f"bench exit {rc}")
+    regs, _, _, _, _ = parse(log)
+    status = regs.get(0x570, 0)
+    chk.check(status & 0x8 and not status & 0x1 and not status & 0x2,
+              f"status 0x{status:x} shows REFUSED, not BUSY or DONE")
+    chk.check("capture" not in log, "no capture taken")
+    return chk.failures
+
+
+def test_srst(binary, workdir):
+    """The soft reset abandons a search, and a new one then completes."""
+    chk = Checker("soft_reset")
+    lfsr, chips = model.glonass_code()
+    search = Search("soft_reset", workdir, 511, lfsr, chips, 0.511e6, 3, 1, 1, ho_en=False)
+    path = os.path.join(workdir, "soft_reset.bin")
+    n = 3 * samples_needed(search, 1)
+    model.make_signal(path, n, chips, 0.511e6, 40.0, 300.0, 48.0, 13)
+    lines = search.writes() + ["start", "run 30000", "srst", "r 570", "start", "wait_done",
+                               "r 570", "r 590"]
+    rc, log = run_bench(binary, search, path, lines, 5_000_000)
+    chk.check(rc == 0, f"bench exit {rc}")
+    status = [int(m.group(1), 16) for m in re.finditer(r"reg 0x570 = 0x([0-9a-f]+)", log)]
+    chk.check(len(status) == 2 and not status[0] & 1, "soft reset clears BUSY")
+    chk.check(len(status) == 2 and status[1] & 2, "search after the soft reset completes")
+    return chk.failures
+
+
+def trial(binary, workdir, seed, keep=False):
+    rng = np.random.default_rng(1000 + seed)
+    prn = int(rng.integers(1, 33))
+    code_phase = float(rng.uniform(0, 1023))
+    doppler = float(rng.uniform(-10000, 10000))
+    search = ca_search(workdir, f"trial_{seed}", prn, 41, 1, 10, ho_en=False)
+    path = os.path.join(workdir, f"trial_{seed}.bin")
+    n = samples_needed(search, 1)
+    model.make_signal(path, n, search.chips, CA_RATE, code_phase, doppler, 40.0, seed)
+    lines = search.writes() + ["start", "wait_done"] + [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 4_000_000)
+    if not keep:
+        os.remove(path)
+    return search, rc, log, code_phase, doppler, path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mode", choices=["test", "speed", "trials"])
+    parser.add_argument("--bench", required=True)
+    parser.add_argument("--workdir", required=True)
+    parser.add_argument("--trials", type=int, default=20)
+    parser.add_argument("--first", type=int, default=0)
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+    os.makedirs(args.workdir, exist_ok=True)
+    if not os.access(args.bench, os.X_OK):
+        print(f"FAIL: bench {args.bench} is missing")
+        return 1
+
+    if args.mode == "test":
+        tests = dict(refused=test_refused, code_511=test_511, soft_reset=test_srst,
+                     boc=test_boc, dwell_3ms_x4=test_multi)
+        failures = 0
+        for name, func in tests.items():
+            if args.only and name != args.only:
+                continue
+            print(f"== {name}", flush=True)
+            failures += func(args.bench, args.workdir)
+        print(f"acq_test: {failures} failure(s)")
+        return 1 if failures else 0
+
+    if args.mode == "speed":
+        chk = Checker("speed")
+        search, rc, log, code_phase, doppler, path = trial(args.bench, args.workdir, 0, keep=True)
+        chk.check(rc == 0, f"bench exit {rc}")
+        if rc != 0:
+            print(log[-2000:])
+            return 1
+        regs, captures, handoff, done, lead = parse(log)
+        cycles = regs[0x584]
+        bench_cycles = int(done.group(2))
+        print(f"search cycles: SEARCH_CYCLES={cycles}, capture end to done={bench_cycles}, "
+              f"limit {SEARCH_CYCLE_LIMIT}")
+        chk.check(bench_cycles <= SEARCH_CYCLE_LIMIT, "full C/A search within 4 ms of core time")
+        chk.check(0 <= bench_cycles - cycles <= 4096,
+                  "SEARCH_CYCLES agrees with the bench count less the first replica load")
+        capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+        check_search(chk, search, capture, regs, captures, handoff, lead, -1)
+        rate = CA_RATE * (1 + doppler / model.L1_HZ) / model.FS
+        good, err, ferr = truth_check(chk, search, regs, code_phase, rate, doppler)
+        chk.check(good, f"found the signal, phase error {err:+.3f} chip, frequency error "
+                  f"{ferr:+.0f} Hz")
+        os.remove(path)
+        return 1 if chk.failures else 0
+
+    found = 0
+    seeds = range(args.first, args.first + args.trials)
+    for seed in seeds:
+        search, rc, log, code_phase, doppler, _ = trial(args.bench, args.workdir, seed)
+        chk = Checker(search.name)
+        if rc != 0:
+            chk.check(False, f"bench exit {rc}")
+            continue
+        regs, _, _, _, _ = parse(log)
+        rate = CA_RATE * (1 + doppler / model.L1_HZ) / model.FS
+        good, err, ferr = truth_check(chk, search, regs, code_phase, rate, doppler)
+        found += int(good)
+        chk.check(good, f"phase error {err:+.3f} chip, frequency error {ferr:+.0f} Hz "
+                  f"(Doppler {doppler:+.0f} Hz)")
+        print(f"trials: {found} of {seed - args.first + 1} found so far", flush=True)
+    print(f"acq_trials: seeds {args.first} to {args.first + args.trials - 1}: {found} of "
+          f"{args.trials} found the phase within half a chip and the bin within 250 Hz "
+          "(at least 19 of 20 required)")
+    if args.trials != 20:
+        print("acq_trials: a partial run of the 20 seeds decides nothing")
+        return 1
+    return 0 if found >= 19 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

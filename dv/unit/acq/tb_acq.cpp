@@ -1,0 +1,275 @@
+// Acquisition unit testbench harness
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <fstream>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vtb_acq.h"
+#include "verilated.h"
+
+namespace {
+
+struct CodeResponse {
+  uint64_t due;
+  uint32_t tag;
+  uint32_t data;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context) : top_(new Vtb_acq{context}) {}
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  bool LoadSamples(const std::string& path) {
+    std::ifstream in(path, std::ios::binary);
+    if (!in) return false;
+    in.seekg(0, std::ios::end);
+    size_t size = in.tellg();
+    in.seekg(0);
+    samples_.resize(size);
+    in.read(reinterpret_cast<char*>(samples_.data()), size);
+    return true;
+  }
+
+  bool LoadCodeMemory(const std::string& path) {
+    std::ifstream in(path);
+    if (!in) return false;
+    code_memory_.assign(16384, 0);
+    uint32_t address = 0;
+    uint32_t value = 0;
+    while (in >> std::hex >> address >> value) code_memory_.at(address) = value;
+    return true;
+  }
+
+  void Reset() {
+    top_->rst_ni = 0;
+    for (int i = 0; i < 4; ++i) Tick();
+    top_->rst_ni = 1;
+    Tick();
+  }
+
+  // Advance one clock with the frame, code port and hand-off models
+  void Tick() {
+    // Feed zero samples past the end of the file, which no capture may use
+    size_t index = 2 * frame_count_;
+    bool have_sample = index + 1 < samples_.size();
+    if (top_->rst_ni && !have_sample && !exhausted_) {
+      std::printf("note: samples end at frame %llu, zeros follow\n",
+                  static_cast<unsigned long long>(frame_count_));
+      exhausted_ = true;
+    }
+    top_->frame_valid_i = top_->rst_ni;
+    top_->frame_count_i = frame_count_;
+    top_->band0_i_i = (top_->rst_ni && have_sample) ? (samples_[index] & 7) : 0;
+    top_->band0_q_i = (top_->rst_ni && have_sample) ? (samples_[index + 1] & 7) : 0;
+    top_->band1_i_i = 0;
+    top_->band1_q_i = 0;
+
+    // Code port, one cycle in four, answers in order three cycles later
+    top_->code_ready_i = (cycle_ % 4) == 3;
+    top_->code_rsp_valid_i = 0;
+    if (!code_queue_.empty() && code_queue_.front().due <= cycle_) {
+      top_->code_rsp_valid_i = 1;
+      top_->code_rsp_tag_i = code_queue_.front().tag;
+      top_->code_rsp_data_i = code_queue_.front().data;
+      code_queue_.pop_front();
+    }
+
+    // Hand-off pool answers after a few cycles
+    top_->ho_done_i = 0;
+    if (top_->ho_valid_o) {
+      if (handoff_wait_ == 0) {
+        std::printf("handoff chip=%u frac=%u count=%llu carr=%u code=%u lfsr1=%u lfsr2=%u "
+                    "at_count=%u int_len=%u\n",
+                    top_->ho_start_chip_o, top_->ho_start_frac_o,
+                    static_cast<unsigned long long>(top_->ho_start_count_o), top_->ho_carr_rate_o,
+                    top_->ho_code_rate_o, top_->ho_lfsr1_state_o, top_->ho_lfsr2_state_o,
+                    top_->ho_start_at_count_o, top_->ho_int_len_o);
+        handoff_start_count_ = top_->ho_start_count_o;
+        handoff_frame_ = frame_count_;
+      }
+      ++handoff_wait_;
+      if (handoff_wait_ == 6) {
+        top_->ho_done_i = 1;
+        top_->ho_ok_i = pool_channel_ >= 0;
+        top_->ho_channel_i = pool_channel_ >= 0 ? pool_channel_ : 0;
+        handoff_wait_ = 0;
+      }
+    }
+
+    top_->clk_i = 0;
+    top_->eval();
+    bool request_taken = top_->code_req_valid_o && top_->code_ready_i;
+    uint32_t request_address = top_->code_req_addr_o;
+    uint32_t request_tag = top_->code_req_tag_o;
+    top_->clk_i = 1;
+    top_->eval();
+    if (request_taken) {
+      uint32_t data = code_memory_.empty() ? 0 : code_memory_.at(request_address);
+      code_queue_.push_back({cycle_ + 3, request_tag, data});
+    }
+    if (top_->rst_ni) ++frame_count_;
+    ++cycle_;
+
+    if (top_->cap_done_o) {
+      std::printf("capture count=%llu frac=%u cycle=%llu\n",
+                  static_cast<unsigned long long>(top_->cap_count_o), top_->cap_frac_o,
+                  static_cast<unsigned long long>(cycle_));
+      last_capture_cycle_ = cycle_;
+      if (first_capture_cycle_ == 0) first_capture_cycle_ = cycle_;
+    }
+    if (top_->done_o) done_seen_ = true;
+    if (top_->handoff_fail_o) handoff_fail_seen_ = true;
+  }
+
+  // Register access through the unit's port
+  uint32_t Access(bool write, uint32_t address, uint32_t data, bool* error) {
+    top_->csr_valid_i = 1;
+    top_->csr_write_i = write;
+    top_->csr_addr_i = address;
+    top_->csr_wdata_i = data;
+    for (int i = 0; i < 64; ++i) {
+      Tick();
+      if (top_->csr_ready_o) {
+        *error = top_->csr_err_o;
+        uint32_t value = top_->csr_rdata_o;
+        top_->csr_valid_i = 0;
+        Tick();
+        return value;
+      }
+    }
+    std::printf("error: register access timed out at 0x%x\n", address);
+    std::exit(2);
+  }
+
+  int RunScript(const std::string& path, uint64_t max_cycles) {
+    std::ifstream in(path);
+    if (!in) {
+      std::printf("error: cannot read script %s\n", path.c_str());
+      return 2;
+    }
+    std::string line;
+    int failures = 0;
+    while (std::getline(in, line)) {
+      std::istringstream words(line);
+      std::string op;
+      if (!(words >> op) || op[0] == '#') continue;
+      if (op == "w" || op == "werr") {
+        uint32_t address = 0;
+        uint32_t value = 0;
+        words >> std::hex >> address >> value;
+        bool error = false;
+        Access(true, address, value, &error);
+        if (error != (op == "werr")) {
+          std::printf("FAIL: write 0x%x = 0x%x gave err=%d\n", address, value, error);
+          ++failures;
+        }
+      } else if (op == "r") {
+        uint32_t address = 0;
+        words >> std::hex >> address;
+        bool error = false;
+        uint32_t value = Access(false, address, 0, &error);
+        std::printf("reg 0x%03x = 0x%08x%s\n", address, value, error ? " err" : "");
+      } else if (op == "pool") {
+        words >> pool_channel_;
+      } else if (op == "start") {
+        done_seen_ = false;
+        bool error = false;
+        Access(true, 0x500, 1, &error);
+        start_cycle_ = cycle_;
+        std::printf("start cycle=%llu\n", static_cast<unsigned long long>(cycle_));
+      } else if (op == "run") {
+        uint64_t count = 0;
+        words >> count;
+        for (uint64_t i = 0; i < count; ++i) Tick();
+      } else if (op == "srst") {
+        top_->srst_req_i = 1;
+        Tick();
+        top_->srst_req_i = 0;
+        int guard = 0;
+        do {
+          Tick();
+        } while (top_->srst_busy_o && ++guard < 10000);
+        std::printf("srst done busy=%u\n", top_->srst_busy_o);
+      } else if (op == "wait_done") {
+        while (!done_seen_ && cycle_ < max_cycles) Tick();
+        Tick();
+        Tick();
+        if (!done_seen_) {
+          std::printf("FAIL: watchdog, no done within %llu cycles\n",
+                      static_cast<unsigned long long>(max_cycles));
+          return 1;
+        }
+        std::printf("done cycle=%llu after_capture=%llu handoff_fail=%d\n",
+                    static_cast<unsigned long long>(cycle_),
+                    static_cast<unsigned long long>(cycle_ - first_capture_cycle_),
+                    handoff_fail_seen_ ? 1 : 0);
+        if (handoff_start_count_ != 0) {
+          std::printf("handoff_lead frames=%lld\n",
+                      static_cast<long long>(handoff_start_count_ - handoff_frame_));
+        }
+      } else {
+        std::printf("error: unknown script op %s\n", op.c_str());
+        return 2;
+      }
+    }
+    return failures ? 1 : 0;
+  }
+
+ private:
+  Vtb_acq* top_;
+  std::vector<int8_t> samples_;
+  std::vector<uint32_t> code_memory_;
+  std::deque<CodeResponse> code_queue_;
+  uint64_t frame_count_ = 0;
+  uint64_t cycle_ = 0;
+  uint64_t start_cycle_ = 0;
+  uint64_t first_capture_cycle_ = 0;
+  uint64_t last_capture_cycle_ = 0;
+  uint64_t handoff_start_count_ = 0;
+  uint64_t handoff_frame_ = 0;
+  int pool_channel_ = 5;
+  int handoff_wait_ = 0;
+  bool done_seen_ = false;
+  bool exhausted_ = false;
+  bool handoff_fail_seen_ = false;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  std::string samples;
+  std::string script;
+  std::string code_memory;
+  uint64_t max_cycles = 100000000;
+  for (int i = 1; i + 1 < argc; ++i) {
+    if (!std::strcmp(argv[i], "--samples")) samples = argv[++i];
+    else if (!std::strcmp(argv[i], "--script")) script = argv[++i];
+    else if (!std::strcmp(argv[i], "--codemem")) code_memory = argv[++i];
+    else if (!std::strcmp(argv[i], "--max-cycles")) max_cycles = std::strtoull(argv[++i], nullptr, 0);
+  }
+  Bench bench(context.get());
+  if (!bench.LoadSamples(samples)) {
+    std::printf("error: cannot read samples %s\n", samples.c_str());
+    return 2;
+  }
+  if (!code_memory.empty() && !bench.LoadCodeMemory(code_memory)) {
+    std::printf("error: cannot read code memory %s\n", code_memory.c_str());
+    return 2;
+  }
+  bench.Reset();
+  int result = bench.RunScript(script, max_cycles);
+  std::printf("exit %d\n", result);
+  return result;
+}

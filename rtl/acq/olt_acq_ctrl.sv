@@ -1,0 +1,553 @@
+// Acquisition sequencer and replay
+
+module olt_acq_ctrl
+  import olt_pkg::*;
+  import olt_acq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Command and configuration
+    input  logic                start_i,
+    input  olt_acq_cfg_t        cfg_i,
+    output logic                busy_o,
+    output logic                done_o,
+    output logic                refused_o,
+    output logic         [31:0] cycles_o,
+
+    // Capture buffer
+    output logic                      cap_req_o,
+    output logic [SnapIndexWidth-1:0] cap_len_o,
+    output logic                      step_req_o,
+    input  logic                      cap_done_i,
+    input  logic [    CountWidth-1:0] cap_count_i,
+    input  logic [     FracWidth-1:0] cap_frac_i,
+    output logic                      rd_en_o,
+    output logic [ SnapAddrWidth-1:0] rd_addr_o,
+    input  logic [              31:0] rd_data_i,
+
+    // Replica generator
+    output logic                     rep_start_o,
+    output logic [HalfChipWidth-1:0] rep_start_half_o,
+    input  logic                     rep_valid_i,
+    input  logic                     rep_bit_i,
+    output logic                     rep_ready_o,
+
+    // Cell array
+    output olt_acq_item_t item_o,
+    input  logic          array_idle_i,
+
+    // Peak logic
+    output olt_acq_peak_cmd_e                     peak_cmd_o,
+    output logic                                  multi_o,
+    output logic                                  run_o,
+    input  logic                                  peak_ack_i,
+    input  logic              [HalfChipWidth-1:0] win_phase_i,
+    input  logic              [     BinWidth-1:0] win_bin_i,
+    input  logic signed       [    FreqWidth-1:0] win_freq_i
+);
+
+  `include "olt_assert.svh"
+
+  typedef enum logic [4:0] {
+    CtlIdle,
+    CtlCheck,
+    CtlSetupT,
+    CtlSetupK,
+    CtlSetupN,
+    CtlRunStart,
+    CtlRunWait,
+    CtlCapReq,
+    CtlCapWait,
+    CtlPassSetup,
+    CtlPassMod,
+    CtlPreload,
+    CtlRate,
+    CtlReplay,
+    CtlDrainWait,
+    CtlGridEnd,
+    CtlRefineEnd,
+    CtlRunEnd,
+    CtlHandoff,
+    CtlDone,
+    CtlRefuse
+  } ctl_state_e;
+
+  localparam int unsigned DrainSettle = 8;
+  localparam int unsigned CaptureWidth = 6;
+  localparam logic [SnapIndexWidth:0] SnapTotal = (SnapIndexWidth + 1)'(SnapSamples);
+
+  ctl_state_e state_q;
+  logic [HalfChipWidth:0] two_l;
+  logic [HalfChipWidth:0] period_len_q;
+  logic [SnapIndexWidth:0] remain_q;
+  logic [CohLenWidth-1:0] setup_count_q;
+  logic [CaptureWidth-1:0] per_capture_q;
+  logic multi_q;
+  logic run_q;
+  logic refine_q;
+  logic [PassWidth-1:0] pass_q;
+  logic [PassWidth-1:0] last_pass_q;
+  logic [BinWidth-1:0] bin_q;
+  logic [NumBinsWidth-1:0] freq_index_q;
+  logic [NumBinsWidth-1:0] freq_count_q;
+  logic signed [FreqWidth-1:0] freq_q;
+  logic signed [FreqWidth-1:0] refine_base_q;
+  logic [HalfChipWidth:0] modulo_q;
+  logic [DrainIndexWidth+2:0] preload_q;
+  logic [SnapIndexWidth-1:0] sample_q;
+  logic [HalfChipWidth:0] period_sample_q;
+  logic [NcohCountWidth-1:0] period_q;
+  logic [CaptureWidth-1:0] segment_period_q;
+  logic [CountWidth-1:0] dwell_count_q;
+  logic [FracWidth-1:0] dwell_frac_q;
+  logic dwell_new_q;
+  logic [3:0] wait_q;
+  logic cycles_on_q;
+  logic [31:0] cycles_q;
+
+  logic unused_inputs;
+
+  assign two_l = {1'b0, cfg_i.code_len, 1'b0};
+
+  // Frequency index of the current dwell
+  logic signed [FreqWidth-1:0] grid_freq;
+  logic signed [FreqWidth-1:0] refine_freq;
+  logic signed [FreqWidth-1:0] dwell_freq;
+
+  assign grid_freq = FreqWidth'({bin_q, 1'b0}) - FreqWidth'(cfg_i.num_bins) + FreqWidth'(1);
+  assign refine_freq = multi_q ? refine_base_q - FreqWidth'(2) + FreqWidth'(freq_index_q) :
+      ((freq_index_q == '0) ? refine_base_q - FreqWidth'(1) : refine_base_q + FreqWidth'(1));
+  assign dwell_freq = refine_q ? refine_freq : grid_freq;
+
+  // Bin rate, computed in two cycles at each dwell start
+  logic signed [FreqWidth+RateWidth-1:0] rate_product_q;
+  logic [RateWidth-1:0] rate_q;
+  logic [PhaseWidth-1:0] theta_q;
+
+  always_ff @(posedge clk_i) begin
+    rate_product_q <= freq_q * cfg_i.bin_step;
+  end
+
+  // Replay issue
+  logic issue_data;
+  logic issue_shift;
+  logic period_end;
+  logic segment_end;
+  logic dwell_end;
+
+  assign period_end = (period_sample_q == period_len_q - 1'b1);
+  assign segment_end = period_end && (segment_period_q == per_capture_q - 1'b1 ||
+                                      period_q == NcohCountWidth'(cfg_i.ncoh - 1'b1));
+  assign dwell_end = period_end && (period_q == NcohCountWidth'(cfg_i.ncoh - 1'b1));
+  assign issue_data = (state_q == CtlReplay) && rep_valid_i;
+  assign issue_shift = issue_data || ((state_q == CtlPreload) && rep_valid_i && !rep_start_o);
+
+  assign rep_ready_o = issue_shift;
+  assign rd_en_o = issue_data && (sample_q[1:0] == 2'd0);
+  assign rd_addr_o = sample_q[SnapIndexWidth-1:2];
+
+  // Stage A: sample issued
+  logic a_valid_q;
+  logic a_shift_q;
+  logic a_clear_q;
+  logic a_last_q;
+  logic a_rep_q;
+  logic [1:0] a_select_q;
+  logic [2:0] a_phase_q;
+  olt_acq_tag_t a_tag_q;
+  logic issue_clear;
+
+  assign issue_clear = (state_q == CtlRunStart);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+      a_shift_q <= 1'b0;
+      a_clear_q <= 1'b0;
+      a_last_q <= 1'b0;
+      a_rep_q <= 1'b0;
+      a_select_q <= '0;
+      a_phase_q <= '0;
+      a_tag_q <= '0;
+    end else begin
+      a_valid_q <= issue_data;
+      a_shift_q <= issue_shift;
+      a_clear_q <= issue_clear;
+      a_last_q <= issue_data && period_end;
+      a_rep_q <= rep_bit_i;
+      a_select_q <= sample_q[1:0];
+      a_phase_q <= theta_q[PhaseWidth-1-:3];
+      a_tag_q <= '{
+          pass: pass_q,
+          bin: bin_q,
+          freq: freq_q,
+          first: (period_q == '0),
+          final_period: dwell_end,
+          refine: refine_q,
+          cap_count: dwell_count_q,
+          cap_frac: dwell_frac_q
+      };
+    end
+  end
+
+  // Stage B: wipe-off
+  function automatic logic signed [2:0] table_cos(input logic [2:0] p);
+    case (p)
+      3'd0, 3'd7: return 3'sd2;
+      3'd1, 3'd6: return 3'sd1;
+      3'd2, 3'd5: return -3'sd1;
+      default: return -3'sd2;
+    endcase
+  endfunction
+
+  function automatic logic signed [2:0] table_sin(input logic [2:0] p);
+    case (p)
+      3'd1, 3'd2: return 3'sd2;
+      3'd0, 3'd3: return 3'sd1;
+      3'd4, 3'd7: return -3'sd1;
+      default: return -3'sd2;
+    endcase
+  endfunction
+
+  logic [7:0] b_byte;
+  logic signed [SampleWidth-1:0] b_i;
+  logic signed [SampleWidth-1:0] b_q;
+  logic signed [2:0] b_cos;
+  logic signed [2:0] b_sin;
+  olt_acq_item_t item_q;
+
+  assign b_byte = rd_data_i[8*a_select_q+:8];
+  assign b_i = b_byte[3:0];
+  assign b_q = b_byte[7:4];
+  assign b_cos = table_cos(a_phase_q);
+  assign b_sin = table_sin(a_phase_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_q <= '0;
+    end else begin
+      item_q.valid <= a_valid_q;
+      item_q.shift <= a_shift_q;
+      item_q.clear <= a_clear_q;
+      item_q.last <= a_last_q;
+      item_q.rep <= a_rep_q;
+      item_q.zi <= WipeWidth'(b_i * b_cos) + WipeWidth'(b_q * b_sin);
+      item_q.zq <= WipeWidth'(b_q * b_cos) - WipeWidth'(b_i * b_sin);
+      item_q.tag <= a_tag_q;
+    end
+  end
+
+  assign item_o = item_q;
+
+  // Sequencer
+  logic peak_cmd_valid;
+  olt_acq_peak_cmd_e peak_cmd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= CtlIdle;
+      period_len_q <= '0;
+      remain_q <= '0;
+      setup_count_q <= '0;
+      per_capture_q <= '0;
+      multi_q <= 1'b0;
+      run_q <= 1'b0;
+      refine_q <= 1'b0;
+      pass_q <= '0;
+      last_pass_q <= '0;
+      bin_q <= '0;
+      freq_index_q <= '0;
+      freq_count_q <= '0;
+      freq_q <= '0;
+      refine_base_q <= '0;
+      modulo_q <= '0;
+      preload_q <= '0;
+      sample_q <= '0;
+      period_sample_q <= '0;
+      period_q <= '0;
+      segment_period_q <= '0;
+      dwell_count_q <= '0;
+      dwell_frac_q <= '0;
+      dwell_new_q <= 1'b0;
+      wait_q <= '0;
+      rate_q <= '0;
+      theta_q <= '0;
+      cycles_on_q <= 1'b0;
+      cycles_q <= '0;
+      peak_cmd_q <= PeakNone;
+      cap_req_o <= 1'b0;
+      step_req_o <= 1'b0;
+      rep_start_o <= 1'b0;
+      rep_start_half_o <= '0;
+    end else if (clear_i) begin
+      state_q <= CtlIdle;
+      peak_cmd_q <= PeakNone;
+      cap_req_o <= 1'b0;
+      step_req_o <= 1'b0;
+      rep_start_o <= 1'b0;
+    end else begin
+      cap_req_o   <= 1'b0;
+      step_req_o  <= 1'b0;
+      rep_start_o <= 1'b0;
+      peak_cmd_q  <= PeakNone;
+
+      if (cycles_on_q && (state_q != CtlIdle) && (state_q != CtlCapReq) &&
+          (state_q != CtlCapWait)) begin
+        cycles_q <= cycles_q + 32'd1;
+      end
+
+      // Replay advance
+      if (issue_data) begin
+        cycles_on_q <= 1'b1;
+        theta_q <= theta_q + rate_q;
+        sample_q <= sample_q + 1'b1;
+        period_sample_q <= period_end ? '0 : period_sample_q + 1'b1;
+        if (period_end) begin
+          period_q <= period_q + 1'b1;
+          segment_period_q <= segment_period_q + 1'b1;
+        end
+      end
+
+      case (state_q)
+        CtlIdle: begin
+          if (start_i) begin
+            state_q <= CtlCheck;
+            cycles_q <= '0;
+            cycles_on_q <= 1'b0;
+            run_q <= 1'b0;
+          end
+        end
+
+        // Refuse what cannot run
+        CtlCheck: begin
+          if ((cfg_i.code_len < ChipWidth'(MinCodeLen)) ||
+              ((cfg_i.code_src == CodeMemory) && (cfg_i.code_len > ChipWidth'(MaxMemCodeLen))) ||
+              (cfg_i.coh_len == '0) || (cfg_i.coh_len > CohLenWidth'(MaxCohLen)) ||
+              (cfg_i.ncoh == '0) || (cfg_i.ncoh > NcohCountWidth'(MaxNcoh)) ||
+              (cfg_i.num_bins == '0) || (cfg_i.num_bins > NumBinsWidth'(MaxBins))) begin
+            state_q <= CtlRefuse;
+          end else begin
+            period_len_q <= '0;
+            setup_count_q <= cfg_i.coh_len;
+            state_q <= CtlSetupT;
+          end
+        end
+
+        // Coherent length in samples
+        CtlSetupT: begin
+          if (setup_count_q == '0) begin
+            remain_q <= SnapTotal;
+            per_capture_q <= '0;
+            state_q <= CtlSetupK;
+          end else begin
+            setup_count_q <= setup_count_q - 1'b1;
+            period_len_q  <= period_len_q + two_l;
+          end
+        end
+
+        // Whole periods per capture
+        CtlSetupK: begin
+          if ((SnapIndexWidth + 1)'(period_len_q) <= remain_q) begin
+            remain_q <= remain_q - (SnapIndexWidth + 1)'(period_len_q);
+            per_capture_q <= per_capture_q + 1'b1;
+          end else if (per_capture_q == '0) begin
+            state_q <= CtlRefuse;
+          end else begin
+            multi_q <= (CaptureWidth'(cfg_i.ncoh) > per_capture_q);
+            state_q <= CtlRunStart;
+          end
+        end
+
+        // Start one run of the grid
+        CtlRunStart: begin
+          peak_cmd_q <= PeakRunStart;
+          refine_q <= 1'b0;
+          pass_q <= '0;
+          last_pass_q <= PassWidth'((two_l - 1'b1) >> 10);
+          bin_q <= '0;
+          freq_index_q <= '0;
+          freq_count_q <= cfg_i.num_bins;
+          state_q <= CtlRunWait;
+        end
+
+        CtlRunWait: begin
+          if (peak_ack_i) begin
+            state_q <= multi_q ? CtlPassSetup : CtlCapReq;
+            dwell_new_q <= 1'b1;
+          end
+        end
+
+        // Capture a snapshot
+        CtlCapReq: begin
+          cap_req_o <= 1'b1;
+          state_q   <= CtlCapWait;
+        end
+
+        CtlCapWait: begin
+          if (cap_done_i) begin
+            sample_q <= '0;
+            period_sample_q <= '0;
+            segment_period_q <= '0;
+            theta_q <= '0;
+            if (dwell_new_q) begin
+              dwell_count_q <= cap_count_i;
+              dwell_frac_q  <= cap_frac_i;
+            end
+            if (multi_q) begin
+              state_q <= dwell_new_q ? CtlRate : CtlReplay;
+              dwell_new_q <= 1'b0;
+            end else begin
+              state_q <= CtlPassSetup;
+            end
+          end
+        end
+
+        // Replica start of the pass, (-1023 - 1024 q) mod 2L
+        CtlPassSetup: begin
+          modulo_q <= {1'b0, pass_q, 10'h3FF};
+          state_q  <= CtlPassMod;
+        end
+
+        CtlPassMod: begin
+          if (modulo_q >= two_l) begin
+            modulo_q <= modulo_q - two_l;
+          end else begin
+            rep_start_o <= 1'b1;
+            rep_start_half_o <= (modulo_q == '0) ? '0 : HalfChipWidth'(two_l - modulo_q);
+            preload_q <= '0;
+            state_q <= CtlPreload;
+          end
+        end
+
+        // Fill the replica register
+        CtlPreload: begin
+          if (rep_valid_i && !rep_start_o) begin
+            preload_q <= preload_q + 1'b1;
+            if (preload_q == (DrainIndexWidth + 3)'(NumCells - 1)) begin
+              dwell_new_q <= 1'b1;
+              state_q <= multi_q ? CtlCapReq : CtlRate;
+            end
+          end
+        end
+
+        // Set the bin rate for a new dwell
+        CtlRate: begin
+          freq_q <= dwell_freq;
+          wait_q <= wait_q + 1'b1;
+          if (wait_q == 4'd2) begin
+            wait_q <= '0;
+            rate_q <= cfg_i.bin_centre + RateWidth'(rate_product_q >>> 1);
+            sample_q <= '0;
+            period_sample_q <= '0;
+            period_q <= '0;
+            segment_period_q <= '0;
+            theta_q <= '0;
+            dwell_new_q <= 1'b0;
+            state_q <= CtlReplay;
+          end
+        end
+
+        CtlReplay: begin
+          if (issue_data && segment_end) begin
+            if (!dwell_end) begin
+              state_q <= CtlCapReq;
+            end else if (freq_index_q != freq_count_q - 1'b1) begin
+              freq_index_q <= freq_index_q + 1'b1;
+              bin_q <= refine_q ? bin_q : bin_q + 1'b1;
+              dwell_new_q <= 1'b1;
+              state_q <= multi_q ? CtlCapReq : CtlRate;
+            end else if (!refine_q && (pass_q != last_pass_q)) begin
+              pass_q <= pass_q + 1'b1;
+              bin_q <= '0;
+              freq_index_q <= '0;
+              state_q <= CtlPassSetup;
+            end else begin
+              wait_q  <= '0;
+              state_q <= CtlDrainWait;
+            end
+          end
+        end
+
+        // Let the last drain reach the peak logic
+        CtlDrainWait: begin
+          if (array_idle_i && !a_valid_q && !item_q.valid) begin
+            wait_q <= wait_q + 1'b1;
+            if (wait_q == 4'(DrainSettle)) begin
+              wait_q <= '0;
+              peak_cmd_q <= refine_q ? PeakRefineEnd : PeakGridEnd;
+              state_q <= refine_q ? CtlRefineEnd : CtlGridEnd;
+            end
+          end else begin
+            wait_q <= '0;
+          end
+        end
+
+        // Refine around the winner
+        CtlGridEnd: begin
+          if (peak_ack_i) begin
+            refine_q <= 1'b1;
+            refine_base_q <= win_freq_i;
+            pass_q <= win_phase_i[HalfChipWidth-1:10];
+            bin_q <= win_bin_i;
+            freq_index_q <= '0;
+            freq_count_q <= multi_q ? NumBinsWidth'(5) : NumBinsWidth'(2);
+            state_q <= CtlPassSetup;
+          end
+        end
+
+        CtlRefineEnd: begin
+          if (peak_ack_i) begin
+            peak_cmd_q <= PeakRunEnd;
+            state_q <= CtlRunEnd;
+          end
+        end
+
+        // Second run of a BOC search, a quarter chip later
+        CtlRunEnd: begin
+          if (peak_ack_i) begin
+            if (cfg_i.boc && !run_q) begin
+              run_q <= 1'b1;
+              step_req_o <= 1'b1;
+              state_q <= CtlRunStart;
+            end else begin
+              peak_cmd_q <= PeakHandoff;
+              state_q <= CtlHandoff;
+            end
+          end
+        end
+
+        CtlHandoff: begin
+          if (peak_ack_i) begin
+            state_q <= CtlDone;
+          end
+        end
+
+        CtlDone, CtlRefuse: begin
+          state_q <= CtlIdle;
+        end
+
+        default: state_q <= CtlIdle;
+      endcase
+    end
+  end
+
+  assign peak_cmd_valid = (peak_cmd_q != PeakNone);
+  assign peak_cmd_o = peak_cmd_q;
+  assign multi_o = multi_q;
+  assign run_o = run_q;
+  assign busy_o = (state_q != CtlIdle);
+  assign done_o = (state_q == CtlDone);
+  assign refused_o = (state_q == CtlRefuse);
+  assign cycles_o = cycles_q;
+  assign cap_len_o = SnapIndexWidth'(SnapTotal - remain_q);
+
+  assign unused_inputs = ^{cfg_i, win_phase_i[9:0]};
+
+  `OLT_ASSERT_NEVER(start_while_busy_a, start_i && (state_q != CtlIdle), clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(peak_cmd_while_waiting_a, peak_cmd_valid && peak_ack_i, clk_i, rst_ni)
+  `OLT_ASSERT(snapshot_read_in_range_a,
+              !rd_en_o || ({1'b0, sample_q} < (SnapIndexWidth + 1)'(cap_len_o)), clk_i, rst_ni)
+
+endmodule

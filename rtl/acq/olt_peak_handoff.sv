@@ -1,0 +1,304 @@
+// Hand-off propagation and descriptor
+
+module olt_peak_handoff
+  import olt_pkg::*;
+  import olt_acq_pkg::*;
+(
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         clear_i,
+    input olt_acq_cfg_t cfg_i,
+
+    // Peak to hand over
+    input logic                            start_i,
+    input logic        [HalfChipWidth-1:0] phase_i,
+    input logic signed [    FreqWidth-1:0] freq_i,
+    input logic        [   CountWidth-1:0] cap_count_i,
+    input logic        [    FracWidth-1:0] cap_frac_i,
+    input logic        [   CountWidth-1:0] live_count_i,
+
+    // Channel pool
+    output olt_handoff_req_t                    req_o,
+    input  olt_handoff_rsp_t                    rsp_i,
+    output logic                                done_o,
+    output logic                                ok_o,
+    output logic             [ChannelWidth-1:0] channel_o,
+    output logic                                busy_o
+);
+
+  `include "olt_assert.svh"
+
+  typedef enum logic [3:0] {
+    HoIdle,
+    HoCount,
+    HoRateProduct,
+    HoRate,
+    HoMulStart,
+    HoMultiply,
+    HoAddHigh,
+    HoModStart,
+    HoModulo,
+    HoTarget,
+    HoLfsr,
+    HoRequest
+  } ho_state_e;
+
+  localparam int unsigned CodeLeadChips = CodeLead;
+
+  ho_state_e state_q;
+  logic [HalfChipWidth:0] two_l;
+  logic [HalfChipWidth-1:0] phase_q;
+  logic signed [FreqWidth-1:0] freq_q;
+  logic [FracWidth-1:0] cap_frac_q;
+  logic [31:0] cap_low_q;
+  logic [CountWidth-1:0] start_count_q;
+  logic carry_q;
+  logic signed [FreqWidth+RateWidth-1:0] code_product_q;
+  logic signed [FreqWidth+RateWidth-1:0] carr_product_q;
+  logic [RateWidth-1:0] code_rate_q;
+  logic [RateWidth-1:0] carr_rate_q;
+  logic [31:0] frac_q;
+  logic [31:0] chip_high_q;
+  logic [ChipWidth-1:0] chip_q;
+  logic [ChipWidth-1:0] target_q;
+  logic [ChipWidth-1:0] step_q;
+  logic [LfsrWidth-1:0] state1_q;
+  logic [LfsrWidth-1:0] state2_q;
+  logic req_valid_q;
+  logic done_q;
+  logic ok_q;
+  logic [ChannelWidth-1:0] channel_q;
+
+  logic unused_fields;
+
+  assign two_l = {1'b0, cfg_i.code_len, 1'b0};
+
+  // Code phase at the capture, ((2L - p) mod 2L) half-chips plus F0 / 2
+  logic [HalfChipWidth:0] back_phase;
+  logic [31:0] base_low;
+  logic [31:0] base_high;
+
+  assign back_phase = (phase_q == '0) ? '0 : two_l - (HalfChipWidth + 1)'(phase_q);
+  assign base_low   = {back_phase[0], cap_frac_q[31:1]};
+  assign base_high  = 32'(back_phase[HalfChipWidth:1]);
+
+  // Samples from the capture to the start, times the code rate
+  logic mul_start;
+  logic mul_done;
+  logic [63:0] mul_product;
+  logic [32:0] sum_low;
+
+  assign mul_start = (state_q == HoMulStart);
+  assign sum_low   = {1'b0, mul_product[31:0]} + {1'b0, base_low};
+
+  olt_acq_mul #(
+      .AWidth(32),
+      .BWidth(32)
+  ) u_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (mul_start),
+      .a_i      (start_count_q[31:0] - cap_low_q),
+      .b_i      (code_rate_q),
+      .done_o   (mul_done),
+      .product_o(mul_product)
+  );
+
+  // Chip modulo the code length
+  logic div_start;
+  logic div_done;
+  logic [31:0] div_quotient;
+  logic [ChipWidth-1:0] div_remainder;
+
+  assign div_start = (state_q == HoModStart);
+
+  olt_acq_div #(
+      .NWidth(32),
+      .DWidth(ChipWidth)
+  ) u_mod (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (div_start),
+      .dividend_i (chip_high_q),
+      .divisor_i  (cfg_i.code_len),
+      .done_o     (div_done),
+      .quotient_o (div_quotient),
+      .remainder_o(div_remainder)
+  );
+
+  logic [ChipWidth-1:0] step_next;
+  assign step_next = (step_q == cfg_i.code_len - ChipWidth'(1)) ? '0 : step_q + ChipWidth'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= HoIdle;
+      phase_q <= '0;
+      freq_q <= '0;
+      cap_frac_q <= '0;
+      cap_low_q <= '0;
+      start_count_q <= '0;
+      carry_q <= 1'b0;
+      code_product_q <= '0;
+      carr_product_q <= '0;
+      code_rate_q <= '0;
+      carr_rate_q <= '0;
+      frac_q <= '0;
+      chip_high_q <= '0;
+      chip_q <= '0;
+      target_q <= '0;
+      step_q <= '0;
+      state1_q <= '0;
+      state2_q <= '0;
+      req_valid_q <= 1'b0;
+      done_q <= 1'b0;
+      ok_q <= 1'b0;
+      channel_q <= '0;
+    end else begin
+      done_q <= 1'b0;
+      case (state_q)
+        HoIdle: begin
+          if (start_i && !clear_i) begin
+            phase_q <= phase_i;
+            freq_q <= freq_i;
+            cap_frac_q <= cap_frac_i;
+            cap_low_q <= cap_count_i[31:0];
+            {carry_q, start_count_q[31:0]} <= {1'b0, live_count_i[31:0]} + 33'(HandoffLead);
+            start_count_q[CountWidth-1:32] <= live_count_i[CountWidth-1:32];
+            state_q <= HoCount;
+          end
+        end
+
+        // Start sample, upper half
+        HoCount: begin
+          start_count_q[CountWidth-1:32] <= start_count_q[CountWidth-1:32] + 32'(carry_q);
+          state_q <= HoRateProduct;
+        end
+
+        // Rates of the winning frequency
+        HoRateProduct: begin
+          code_product_q <= freq_q * cfg_i.ho_code_step;
+          carr_product_q <= freq_q * cfg_i.ho_carr_step;
+          state_q <= HoRate;
+        end
+
+        HoRate: begin
+          code_rate_q <= cfg_i.ho_code_rate + RateWidth'(code_product_q >>> 1);
+          carr_rate_q <= cfg_i.ho_carr_rate + RateWidth'(carr_product_q >>> 1);
+          state_q <= HoMulStart;
+        end
+
+        HoMulStart: begin
+          state_q <= HoMultiply;
+        end
+
+        HoMultiply: begin
+          if (mul_done) begin
+            frac_q  <= sum_low[31:0];
+            carry_q <= sum_low[32];
+            state_q <= HoAddHigh;
+          end
+        end
+
+        HoAddHigh: begin
+          chip_high_q <= mul_product[63:32] + base_high + 32'(carry_q);
+          state_q <= HoModStart;
+        end
+
+        HoModStart: begin
+          state_q <= HoModulo;
+        end
+
+        HoModulo: begin
+          if (div_done) begin
+            chip_q  <= div_remainder;
+            state_q <= HoTarget;
+          end
+        end
+
+        // LFSR states 21 chips before the start chip
+        HoTarget: begin
+          target_q <= (chip_q >= ChipWidth'(CodeLeadChips)) ? chip_q - ChipWidth'(CodeLeadChips) :
+              chip_q + cfg_i.code_len - ChipWidth'(CodeLeadChips);
+          step_q <= '0;
+          state1_q <= cfg_i.lfsr[0].init;
+          state2_q <= cfg_i.lfsr[1].init;
+          state_q <= HoLfsr;
+        end
+
+        HoLfsr: begin
+          if (step_q == target_q) begin
+            req_valid_q <= 1'b1;
+            state_q <= HoRequest;
+          end else begin
+            step_q   <= step_next;
+            state1_q <= lfsr_advance(state1_q, cfg_i.lfsr[0], step_next);
+            state2_q <= lfsr_advance(state2_q, cfg_i.lfsr[1], step_next);
+          end
+        end
+
+        // Hold the request until the pool answers
+        HoRequest: begin
+          if (rsp_i.done) begin
+            req_valid_q <= 1'b0;
+            done_q <= 1'b1;
+            ok_q <= rsp_i.ok;
+            channel_q <= rsp_i.channel;
+            state_q <= HoIdle;
+          end
+        end
+
+        default: state_q <= HoIdle;
+      endcase
+
+      // A soft reset abandons the computation but not a request on the port
+      if (clear_i && (state_q != HoRequest)) begin
+        state_q <= HoIdle;
+        req_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Descriptor
+  olt_desc_t desc;
+
+  always_comb begin
+    desc = '0;
+    desc.start.band = cfg_i.band;
+    desc.start.code_src = cfg_i.code_src;
+    desc.start.boc = cfg_i.boc;
+    desc.start.disc = cfg_i.ho_disc;
+    desc.start.start_at_count = 1'b1;
+    desc.start.mem_slot = cfg_i.mem_slot;
+    desc.start.sec_slot = cfg_i.ho_sec_slot;
+    desc.start.code_len = cfg_i.code_len;
+    desc.start.sec_len = cfg_i.ho_sec_len;
+    desc.start.lfsr = cfg_i.lfsr;
+    desc.start.lfsr[0].state = state1_q;
+    desc.start.lfsr[1].state = state2_q;
+    desc.start.start_chip = chip_q;
+    desc.start.start_frac = frac_q;
+    desc.start.start_count = start_count_q;
+    desc.update.carr_rate = carr_rate_q;
+    desc.update.code_rate = code_rate_q;
+    desc.update.load_carr = 1'b1;
+    desc.update.load_code = 1'b1;
+    desc.update.int_len = cfg_i.ho_int_len;
+    desc.update.spacing = cfg_i.ho_spacing;
+    desc.update.carr_mode = cfg_i.ho_carr_mode;
+    desc.update.code_mode = cfg_i.ho_code_mode;
+    desc.update.loop_cfg = cfg_i.ho_loop_cfg;
+  end
+
+  assign req_o.valid = req_valid_q;
+  assign req_o.desc = desc;
+  assign done_o = done_q;
+  assign ok_o = ok_q;
+  assign channel_o = channel_q;
+  assign busy_o = (state_q != HoIdle);
+
+  assign unused_fields = ^{cfg_i, cap_count_i[CountWidth-1:32], cap_frac_q[0], div_quotient};
+
+  `OLT_ASSERT_STABLE_VALID(request_stable_a, req_o.valid, rsp_i.done, req_o.desc, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(response_unexpected_a, rsp_i.done && !req_valid_q, clk_i, rst_ni)
+
+endmodule
