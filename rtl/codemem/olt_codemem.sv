@@ -60,31 +60,60 @@ module olt_codemem
 
   // Arbitration
   logic [NumLanes-1:0] lane_valid;
+  logic [NumLanes-1:0] lane_offer;
+  logic [NumLanes-1:0] lane_pick;
+  logic [NumLanes-1:0] lane_ready_q;
   logic [NumLanes-1:0] lane_grant;
+  logic acq_offer;
+  logic acq_pick;
+  logic acq_ready_q;
   logic acq_grant;
+  logic apb_offer;
+  logic apb_pick;
+  logic apb_grant_q;
   logic apb_grant;
   logic apb_busy_q;
-  logic apb_valid;
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_valid
     assign lane_valid[l] = lane_req_i[l].valid;
   end
 
-  assign apb_valid = csr_req_i.valid && !apb_busy_q;
+  // The arbiter picks the owner of the next cycle, so every ready leaves a flop. A request
+  // taken in this cycle is left out of the pick, because its port may drop valid next cycle.
+  assign lane_offer = lane_valid & ~lane_ready_q;
+  assign acq_offer  = acq_req_i.valid && !acq_ready_q;
+  assign apb_offer  = csr_req_i.valid && !apb_busy_q && !apb_grant_q;
 
   olt_code_arbiter u_arbiter (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .lane_valid_i(lane_valid),
-      .acq_valid_i (acq_req_i.valid),
-      .apb_valid_i (apb_valid),
-      .lane_grant_o(lane_grant),
-      .acq_grant_o (acq_grant),
-      .apb_grant_o (apb_grant)
+      .lane_valid_i(lane_offer),
+      .acq_valid_i (acq_offer),
+      .apb_valid_i (apb_offer),
+      .lane_grant_o(lane_pick),
+      .acq_grant_o (acq_pick),
+      .apb_grant_o (apb_pick)
   );
 
-  assign lane_ready_o = lane_grant;
-  assign acq_ready_o  = acq_grant;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_ready_q <= '0;
+      acq_ready_q  <= 1'b0;
+      apb_grant_q  <= 1'b0;
+    end else begin
+      lane_ready_q <= lane_pick;
+      acq_ready_q  <= acq_pick;
+      apb_grant_q  <= apb_pick;
+    end
+  end
+
+  assign lane_ready_o = lane_ready_q;
+  assign acq_ready_o  = acq_ready_q;
+
+  // Owner of this cycle
+  assign lane_grant   = lane_ready_q & lane_valid;
+  assign acq_grant    = acq_ready_q && acq_req_i.valid;
+  assign apb_grant    = apb_grant_q;
 
   // Select the granted request
   olt_access_t access_d;
@@ -212,6 +241,11 @@ module olt_codemem
                              clk_i, rst_ni)
     `OLT_ASSERT_KNOWN(lane_valid_known_a, lane_req_i[l].valid, clk_i, rst_ni)
   end
+
+  // A picked requester still holds its request in the granted cycle
+  `OLT_ASSERT_NEVER(lane_pick_dropped_a, |(lane_ready_q & ~lane_valid), clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(acq_pick_dropped_a, acq_ready_q && !acq_req_i.valid, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(apb_pick_dropped_a, apb_grant_q && !csr_req_i.valid, clk_i, rst_ni)
 
   `OLT_ASSERT_STABLE_VALID(acq_req_stable_a, acq_req_i.valid, acq_ready_o, acq_req_i, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(apb_grant_busy_a, apb_grant && apb_busy_q, clk_i, rst_ni)

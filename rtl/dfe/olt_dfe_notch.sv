@@ -39,43 +39,46 @@ module olt_dfe_notch
     logic signed [StateWidth-1:0] i;
   } state_t;
 
-  logic          [             NotchPhaseWidth-1:0] phase_q;
-  logic                                             inflight_q;
+  logic          [NotchPhaseWidth-1:0] phase_q;
+  logic                                inflight_q;
 
   // Coefficient from the phase held at the sample's arrival
 
-  logic          [                     CoefSteps:1] coef_step_q;
-  logic          [SineIndexWidth+SineFracWidth-1:0] phase_cap_q;
-  logic          [              SineIndexWidth-1:0] index_sin;
-  logic          [              SineIndexWidth-1:0] index_cos;
-  logic          [               SineFracWidth-1:0] fraction;
-  logic signed   [                   CoefWidth-1:0] table_sin;
-  logic signed   [                   CoefWidth-1:0] table_cos;
-  logic signed   [                   CoefWidth-1:0] low_sin_q;
-  logic signed   [                   CoefWidth-1:0] low_cos_q;
-  logic signed   [                   CoefWidth-1:0] high_sin_q;
-  logic signed   [                   CoefWidth-1:0] high_cos_q;
-  logic signed   [               SineDiffWidth-1:0] diff_sin_q;
-  logic signed   [               SineDiffWidth-1:0] diff_cos_q;
-  logic signed   [               SineTermWidth-1:0] term_sin_q;
-  logic signed   [               SineTermWidth-1:0] term_cos_q;
-  logic signed   [                   CoefWidth-1:0] sine_step;
-  logic signed   [                   CoefWidth-1:0] round_sin;
-  logic signed   [                   CoefWidth-1:0] round_cos;
-  olt_dfe_coef_t                                    coef_q;
+  logic          [        CoefSteps:1] coef_step_q;
+  logic          [  SineFracWidth-1:0] phase_cap_q;
+  logic          [ SineIndexWidth-1:0] index_sin;
+  logic          [ SineIndexWidth-1:0] index_cos;
+  logic          [  SineFracWidth-1:0] fraction;
+  logic signed   [      CoefWidth-1:0] table_sin;
+  logic signed   [      CoefWidth-1:0] table_cos;
+  logic signed   [      CoefWidth-1:0] low_sin_q;
+  logic signed   [      CoefWidth-1:0] low_cos_q;
+  logic signed   [      CoefWidth-1:0] high_sin_q;
+  logic signed   [      CoefWidth-1:0] high_cos_q;
+  logic signed   [  SineDiffWidth-1:0] diff_sin_q;
+  logic signed   [  SineDiffWidth-1:0] diff_cos_q;
+  logic signed   [  SineTermWidth-1:0] term_sin_q;
+  logic signed   [  SineTermWidth-1:0] term_cos_q;
+  logic signed   [      CoefWidth-1:0] sine_step;
+  logic signed   [      CoefWidth-1:0] round_sin;
+  logic signed   [      CoefWidth-1:0] round_cos;
+  olt_dfe_coef_t                       coef_q;
 
-  assign index_sin = phase_cap_q[SineIndexWidth+SineFracWidth-1-:SineIndexWidth];
+  assign index_sin = phase_q[NotchPhaseWidth-1-:SineIndexWidth];
   assign index_cos = index_sin + QuarterTurn;
-  assign fraction  = phase_cap_q[SineFracWidth-1:0];
+  assign fraction  = phase_cap_q;
 
-  // Read the low entries first, then the high ones
+  // Read the low entries first, then the high ones, from registered indices
+  logic [SineIndexWidth-1:0] index_sin_q;
+  logic [SineIndexWidth-1:0] index_cos_q;
+
   olt_dfe_sine u_sine_sin (
-      .index_i(coef_step_q[1] ? index_sin : index_sin + 1'b1),
+      .index_i(index_sin_q),
       .value_o(table_sin)
   );
 
   olt_dfe_sine u_sine_cos (
-      .index_i(coef_step_q[1] ? index_cos : index_cos + 1'b1),
+      .index_i(index_cos_q),
       .value_o(table_cos)
   );
 
@@ -86,10 +89,23 @@ module olt_dfe_notch
   assign round_cos = CoefWidth'((term_cos_q + SineTermWidth'(1 << (SineFracWidth - 1)))
                                 >>> SineFracWidth);
 
+  // Coefficient seen from the next cycle on
+  olt_dfe_coef_t coef_d;
+
+  always_comb begin
+    coef_d = coef_q;
+    if (coef_step_q[5]) begin
+      coef_d.s = low_sin_q + round_sin;
+      coef_d.c = low_cos_q + round_cos;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_step_q <= '0;
       phase_cap_q <= '0;
+      index_sin_q <= '0;
+      index_cos_q <= '0;
       low_sin_q <= '0;
       low_cos_q <= '0;
       high_sin_q <= '0;
@@ -102,7 +118,13 @@ module olt_dfe_notch
     end else begin
       coef_step_q <= {coef_step_q[CoefSteps-1:1], start_i};
       if (start_i) begin
-        phase_cap_q <= phase_q[NotchPhaseWidth-1-:SineIndexWidth+SineFracWidth];
+        phase_cap_q <= phase_q[NotchPhaseWidth-SineIndexWidth-1-:SineFracWidth];
+        index_sin_q <= index_sin;
+        index_cos_q <= index_cos;
+      end
+      if (coef_step_q[1]) begin
+        index_sin_q <= index_sin_q + 1'b1;
+        index_cos_q <= index_cos_q + 1'b1;
       end
       if (coef_step_q[1]) begin
         low_sin_q <= table_sin;
@@ -120,10 +142,7 @@ module olt_dfe_notch
         term_sin_q <= diff_sin_q * $signed({1'b0, fraction});
         term_cos_q <= diff_cos_q * $signed({1'b0, fraction});
       end
-      if (coef_step_q[5]) begin
-        coef_q.s <= low_sin_q + round_sin;
-        coef_q.c <= low_cos_q + round_cos;
-      end
+      coef_q <= coef_d;
     end
   end
 
@@ -141,6 +160,8 @@ module olt_dfe_notch
   olt_dfe_sample_t y_d;
   logic signed [CoefWidth-1:0] mul_a;
   logic signed [CoefWidth-1:0] mul_b;
+  logic signed [CoefWidth-1:0] mul_a_q;
+  logic signed [CoefWidth-1:0] mul_b_q;
   logic signed [ProductWidth-1:0] product_q;
   logic signed [ProductWidth-1:0] first_q;
   logic signed [WideWidth-1:0] k_wide_q;
@@ -176,34 +197,49 @@ module olt_dfe_notch
   assign y_d.i = cfg_i.enable ? saturate(sum_i) : sample_i.i;
   assign y_d.q = cfg_i.enable ? saturate(sum_q) : sample_i.q;
 
-  // Select the multiplier operands for each step
+  // State seen from the next cycle on
+  state_t w_d;
+
+  always_comb begin
+    w_d = w_q;
+    if (step_q[2]) begin
+      if (cfg_i.enable) begin
+        w_d.i = rho_y_q.i - (StateWidth'(x_q.i) <<< 3);
+        w_d.q = rho_y_q.q - (StateWidth'(x_q.q) <<< 3);
+      end else begin
+        w_d = '0;
+      end
+    end
+  end
+
+  // Select the multiplier operands one step ahead, so that the multiply starts at flops
   always_comb begin
     mul_a = '0;
     mul_b = '0;
     case (1'b1)
-      step_q[1]: begin
-        mul_a = CoefWidth'(y_q.q);
+      valid_i: begin
+        mul_a = CoefWidth'(y_d.q);
         mul_b = CoefWidth'(k_q.i);
       end
-      step_q[2]: begin
+      step_q[1]: begin
         mul_a = CoefWidth'(y_q.i);
         mul_b = CoefWidth'(k_q.q);
       end
+      step_q[2]: begin
+        mul_a = coef_d.c;
+        mul_b = w_d.i;
+      end
       step_q[3]: begin
-        mul_a = coef_q.c;
-        mul_b = w_q.i;
+        mul_a = coef_d.s;
+        mul_b = w_d.q;
       end
       step_q[4]: begin
-        mul_a = coef_q.s;
-        mul_b = w_q.q;
+        mul_a = coef_d.c;
+        mul_b = w_d.q;
       end
       step_q[5]: begin
-        mul_a = coef_q.c;
-        mul_b = w_q.q;
-      end
-      step_q[6]: begin
-        mul_a = coef_q.s;
-        mul_b = w_q.i;
+        mul_a = coef_d.s;
+        mul_b = w_d.i;
       end
       default: ;
     endcase
@@ -220,6 +256,8 @@ module olt_dfe_notch
       blank_q <= 1'b0;
       rho_y_q <= '0;
       w_q <= '0;
+      mul_a_q <= '0;
+      mul_b_q <= '0;
       product_q <= '0;
       first_q <= '0;
       k_wide_q <= '0;
@@ -227,7 +265,9 @@ module olt_dfe_notch
       ascend_q <= 1'b0;
     end else begin
       step_q <= {step_q[FilterSteps-1:1], valid_i};
-      product_q <= mul_a * mul_b;
+      mul_a_q <= mul_a;
+      mul_b_q <= mul_b;
+      product_q <= mul_a_q * mul_b_q;
 
       // Output and history
       if (valid_i) begin
@@ -245,12 +285,7 @@ module olt_dfe_notch
       // Form the state and keep the first gradient product
       if (step_q[2]) begin
         first_q <= product_q;
-        if (cfg_i.enable) begin
-          w_q.i <= rho_y_q.i - (StateWidth'(x_q.i) <<< 3);
-          w_q.q <= rho_y_q.q - (StateWidth'(x_q.q) <<< 3);
-        end else begin
-          w_q <= '0;
-        end
+        w_q <= w_d;
       end
 
       // Take the gradient sign

@@ -109,7 +109,7 @@ module olt_lock_cn0
     first.st = state_i;
     first.raw_i = prompt_i.i;
     first.raw_q = prompt_i.q;
-    first.max_abs = abs_corr(prompt_i.i) | abs_corr(prompt_i.q);
+    first.max_abs = abs_length(prompt_i.i) | abs_length(prompt_i.q);
     stage_d[1] = first;
 
     for (int unsigned s = 1; s < LastStage; s++) begin

@@ -161,22 +161,30 @@ module olt_loop
   assign buffer_rdata = olt_dump_t'(buffer_rdata_raw);
 
   // Schedule the state RAM: read at accept and before the filter, write at the end
-  always_comb begin
-    state_en   = 1'b0;
-    state_we   = 1'b0;
-    state_addr = '0;
-    if (accept) begin
-      state_en   = 1'b1;
-      state_addr = StateAddrWidth'(dump_i.channel);
-    end else if (valid_q[StageStateRead]) begin
-      state_en   = 1'b1;
-      state_addr = StateAddrWidth'(stage_q[StageStateRead].channel);
-    end else if (valid_q[StageWrite]) begin
-      state_en   = 1'b1;
-      state_we   = 1'b1;
-      state_addr = StateAddrWidth'(stage_q[StageWrite].channel);
+  logic state_cmd_en_q;
+  logic state_cmd_we_q;
+  logic [StateAddrWidth-1:0] state_cmd_addr_q;
+
+  // Register the pipeline's commands one cycle ahead so that the macro pins start at flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_cmd_en_q   <= 1'b0;
+      state_cmd_we_q   <= 1'b0;
+      state_cmd_addr_q <= '0;
+    end else begin
+      state_cmd_en_q <= !srst_req_i && (valid_q[StageStateRead-1] || valid_q[StageWrite-1]);
+      state_cmd_we_q <= !srst_req_i && valid_q[StageWrite-1];
+      state_cmd_addr_q <= valid_q[StageStateRead-1] ?
+          StateAddrWidth'(stage_q[StageStateRead-1].channel) :
+          StateAddrWidth'(stage_q[StageWrite-1].channel);
     end
   end
+
+  // Dumps are taken in grid phase 0 only, where no pipeline command falls, so the phase
+  // rather than the accept picks the address
+  assign state_en   = accept || state_cmd_en_q;
+  assign state_we   = state_cmd_we_q;
+  assign state_addr = (phase_q == '0) ? StateAddrWidth'(dump_i.channel) : state_cmd_addr_q;
 
   olt_ram_1p #(
       .Width(StateWidth),
@@ -421,6 +429,9 @@ module olt_loop
   assign csr_rsp_o = csr_rsp_q;
 
   // Shared resources see one use per cycle
+  `OLT_ASSERT_NEVER(state_cmd_phase_a, state_cmd_en_q && phase_q == '0, clk_i, rst_ni)
+  `OLT_ASSERT(state_cmd_match_a,
+              state_cmd_en_q == (valid_q[StageStateRead] || valid_q[StageWrite]), clk_i, rst_ni)
   `OLT_ASSERT(state_port_a, $onehot0({accept, valid_q[StageStateRead], valid_q[StageWrite]}),
               clk_i, rst_ni)
   `OLT_ASSERT(buffer_port_a, $onehot0({valid_q[StageConfig], valid_q[StageLateConfig],

@@ -69,9 +69,9 @@ module olt_loop_disc
     first.raw[RawPromptQ] = corr_i[TapPrompt].q;
     first.raw[RawLateI] = corr_i[TapLate].i;
     first.raw[RawLateQ] = corr_i[TapLate].q;
-    // The OR of the magnitudes has the leading one of the largest, without a compare tree
+    // The OR has the bit length of the largest magnitude, without a compare tree or negation
     for (int unsigned k = 0; k < 6; k++) begin
-      first.max_abs = first.max_abs | abs_corr($signed(first.raw[k]));
+      first.max_abs = first.max_abs | abs_length($signed(first.raw[k]));
     end
     stage_d[1] = first;
 

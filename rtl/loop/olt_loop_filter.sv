@@ -112,6 +112,8 @@ module olt_loop_filter
     // Scale the FLL terms
     stage_d[StageFll+1].freq = freq_i;
     stage_d[StageFll+3].fll2 = gain_term(carr_product, stage_q[StageFll+2].cfg.fll_k2[15:12]);
+    stage_d[StageFll+3].pll3_fll2 = 33'(stage_q[StageFll+2].pll3) +
+        33'(gain_term(carr_product, stage_q[StageFll+2].cfg.fll_k2[15:12]));
     stage_d[StageFll+4].fll1 = gain_term(carr_product, stage_q[StageFll+3].cfg.fll_k1[15:12]);
 
     // Reseed the integrators
@@ -126,15 +128,16 @@ module olt_loop_filter
     end
 
     // Advance the acceleration integrator
-    sum = 44'(stage_q[StageInteg+1].integ.acc) + 44'(stage_q[StageInteg+1].pll3) +
-        44'(stage_q[StageInteg+1].fll2);
+    sum = 44'(stage_q[StageInteg+1].integ.acc) + 44'(stage_q[StageInteg+1].pll3_fll2);
     if (carr_active(stage_q[StageInteg+1])) begin
       stage_d[StageInteg+2].integ.acc = sat_integ(sum);
     end
 
     // Advance the rate integrator
-    stage_d[StageInteg+3].vel_sum = 43'(stage_q[StageInteg+2].integ.vel) +
-        43'(stage_q[StageInteg+2].integ.acc >>> 8) + 43'(stage_q[StageInteg+2].pll2);
+    stage_d[StageInteg+2].vel_pll2 = 42'(stage_q[StageInteg+1].integ.vel) +
+        42'(stage_q[StageInteg+1].pll2);
+    stage_d[StageInteg+3].vel_sum = 43'(stage_q[StageInteg+2].vel_pll2) +
+        43'(stage_q[StageInteg+2].integ.acc >>> 8);
     sum = 44'(stage_q[StageInteg+3].vel_sum) + 44'(stage_q[StageInteg+3].fll1);
     if (carr_active(stage_q[StageInteg+3])) begin
       stage_d[StageInteg+4].integ.vel = sat_integ(sum);
@@ -144,9 +147,9 @@ module olt_loop_filter
     rate = (41'(stage_q[StageInteg+4].integ.vel) + 41'(stage_q[StageInteg+4].pll1)) >>> 8;
     if (!carr_active(stage_q[StageInteg+4])) begin
       stage_d[StageInteg+5].carr_rate = stage_q[StageInteg+4].dump_carr;
-    end else if (rate > 41'(CarrMax)) begin
+    end else if (!rate[IntegWidth] && rate[IntegWidth:RateWidth-1] != '0) begin
       stage_d[StageInteg+5].carr_rate = CarrMax[RateWidth-1:0];
-    end else if (rate < 41'(CarrMin)) begin
+    end else if (rate[IntegWidth] && rate[IntegWidth:RateWidth-1] != '1) begin
       stage_d[StageInteg+5].carr_rate = CarrMin[RateWidth-1:0];
     end else begin
       stage_d[StageInteg+5].carr_rate = RateWidth'(rate);
@@ -167,6 +170,8 @@ module olt_loop_filter
     stage_d[StageAid+3].aid = 32'(code_product >>> 6);
     stage_d[StageAid+4].dll2 = gain_term(code_product, stage_q[StageAid+3].cfg.dll_k2[15:12]);
     stage_d[StageAid+5].dll1 = gain_term(code_product, stage_q[StageAid+4].cfg.dll_k1[15:12]);
+    stage_d[StageAid+5].aid_dll1 = 33'(stage_q[StageAid+4].aid) +
+        33'(gain_term(code_product, stage_q[StageAid+4].cfg.dll_k1[15:12]));
 
     // Advance the code integrator
     sum = 44'(stage_q[StageAid+4].integ.cint) + 44'(stage_q[StageAid+4].dll2);
@@ -176,7 +181,7 @@ module olt_loop_filter
 
     // Form the code rate
     stage_d[StageAid+6].code_sum = 43'(stage_q[StageAid+5].integ.cint) +
-        43'(stage_q[StageAid+5].dll1) + 43'(stage_q[StageAid+5].aid);
+        43'(stage_q[StageAid+5].aid_dll1);
     code_rate = stage_q[StageAid+6].code_sum >>> 8;
     if (!code_active(stage_q[StageAid+6])) begin
       stage_d[StageAid+7].code_rate = stage_q[StageAid+6].dump_code;

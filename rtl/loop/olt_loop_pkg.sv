@@ -203,6 +203,9 @@ package olt_loop_pkg;
     logic signed [31:0] dll1;
     logic signed [31:0] dll2;
     logic signed [31:0] aid;
+    logic signed [32:0] pll3_fll2;
+    logic signed [IntegWidth+1:0] vel_pll2;
+    logic signed [32:0] aid_dll1;
     olt_loop_integ_t integ;
     logic signed [IntegWidth+2:0] vel_sum;
     logic signed [RateWidth-1:0] carr_rate;
@@ -228,6 +231,19 @@ package olt_loop_pkg;
     return value[AccWidth-1] ? AccWidth'(-value) : AccWidth'(value);
   endfunction
 
+  // Value with the bit length of the magnitude. A negative value takes its complement, which
+  // is one bit short only when the complement is a run of ones from bit 0, as for -4 (011).
+  function automatic logic [AccWidth-1:0] abs_length(input logic signed [AccWidth-1:0] value);
+    logic [AccWidth-1:0] inverted;
+    inverted = ~value;
+    if (!value[AccWidth-1]) begin
+      return value;
+    end else if (((inverted >> 1) & ~inverted) == '0) begin
+      return {inverted[AccWidth-2:0], 1'b1};
+    end
+    return inverted;
+  endfunction
+
   // Gain term (d x mantissa) >>> (shift + 4)
   function automatic logic signed [31:0] gain_term(input logic signed [ProductWidth-1:0] product,
                                                    input logic [3:0] shift);
@@ -236,15 +252,18 @@ package olt_loop_pkg;
     return 32'(shifted);
   endfunction
 
-  // Saturate a wide sum to the integrator range
+  // Saturate a wide sum to the integrator range. The range check looks at the bits above the
+  // result only, so that no compare carry chain follows the add.
   function automatic logic signed [IntegWidth-1:0] sat_integ(
       input logic signed [IntegWidth+3:0] value);
-    localparam logic signed [IntegWidth+3:0] Max = (44'sd1 <<< (IntegWidth - 1)) - 44'sd1;
-    localparam logic signed [IntegWidth+3:0] Min = -(44'sd1 <<< (IntegWidth - 1));
-    if (value > Max) begin
-      return Max[IntegWidth-1:0];
-    end else if (value < Min) begin
-      return Min[IntegWidth-1:0];
+    localparam logic signed [IntegWidth-1:0] Max = {1'b0, {(IntegWidth - 1) {1'b1}}};
+    localparam logic signed [IntegWidth-1:0] Min = {1'b1, {(IntegWidth - 1) {1'b0}}};
+    logic [4:0] top;
+    top = value[IntegWidth+3:IntegWidth-1];
+    if (!value[IntegWidth+3] && top != '0) begin
+      return Max;
+    end else if (value[IntegWidth+3] && top != '1) begin
+      return Min;
     end
     return value[IntegWidth-1:0];
   endfunction

@@ -29,7 +29,18 @@ module olt_pps
 
   logic hit;
   logic [WidthWidth-1:0] remain_q;
+  logic [WidthWidth-1:0] width_less_q;
   logic pps_q;
+
+  // Keep the reload value one cycle behind the width register. The width can only be
+  // written while the PPS is disabled, so the copy has settled before the first edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      width_less_q <= '0;
+    end else begin
+      width_less_q <= width_i - 1'b1;
+    end
+  end
 
   // Frame and slot of each edge
   olt_time_seq #(
@@ -57,7 +68,7 @@ module olt_pps
       remain_q <= '0;
       pps_q <= 1'b0;
     end else if (hit) begin
-      remain_q <= width_i - 1'b1;
+      remain_q <= width_less_q;
       pps_q <= 1'b1;
     end else if (remain_q != '0) begin
       remain_q <= remain_q - 1'b1;
@@ -69,6 +80,7 @@ module olt_pps
 
   assign pps_o = pps_q;
 
+  `OLT_ASSERT(width_settled_a, !hit || width_less_q == width_i - 1'b1, clk_i, rst_ni)
   `OLT_ASSERT(width_nonzero_a, !enable_i || width_i != '0, clk_i, rst_ni)
 
 endmodule

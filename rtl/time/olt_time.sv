@@ -38,6 +38,9 @@ module olt_time
 
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(NumSlots - 1);
   localparam int unsigned HalfWidth = CountWidth / 2;
+  localparam int unsigned NumQuarters = 4;
+  localparam int unsigned QuarterWidth = CountWidth / NumQuarters;
+  localparam int unsigned QuarterIndexWidth = $clog2(NumQuarters);
 
   // Frame lock to band 0
   logic locked_q;
@@ -45,24 +48,44 @@ module olt_time
   logic [SlotWidth-1:0] slot_q;
   logic window_end;
   logic [CountWidth-1:0] count_q;
+  logic [CountWidth-1:0] count_next_q;
+  logic count_carry_q;
 
   assign running = enable_i && (locked_q || band_valid_i[0]);
   assign window_end = running && slot_q == LastSlot;
 
+  // The next frame number is prepared in quarter-word steps early in the frame, so the
+  // count itself is only loaded and every reader sees an exact value in every cycle.
+  logic [QuarterIndexWidth-1:0] quarter;
+  logic [QuarterWidth:0] count_step;
+
+  assign quarter = slot_q[QuarterIndexWidth-1:0];
+  assign count_step = {1'b0, count_q[quarter*QuarterWidth+:QuarterWidth]} +
+      (QuarterWidth + 1)'(slot_q == '0 ? 1'b1 : count_carry_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       locked_q <= 1'b0;
-      slot_q   <= '0;
-      count_q  <= '0;
+      slot_q <= '0;
+      count_q <= '0;
+      count_next_q <= CountWidth'(1);
+      count_carry_q <= 1'b0;
     end else if (!running) begin
       locked_q <= 1'b0;
-      slot_q   <= '0;
-      count_q  <= '0;
+      slot_q <= '0;
+      count_q <= '0;
+      count_next_q <= CountWidth'(1);
+      count_carry_q <= 1'b0;
     end else begin
       locked_q <= 1'b1;
       slot_q   <= window_end ? '0 : slot_q + 1'b1;
       if (window_end) begin
-        count_q <= count_q + 1'b1;
+        count_q <= count_next_q;
+      end
+
+      // Step one quarter per slot in slots 0 to 3
+      if (slot_q < SlotWidth'(NumQuarters)) begin
+        {count_carry_q, count_next_q[quarter*QuarterWidth+:QuarterWidth]} <= count_step;
       end
     end
   end
@@ -418,6 +441,8 @@ module olt_time
   assign unused_addr = ^{csr_req_i.addr[ApbAddrWidth-1:8], csr_req_i.addr[1:0]};
 
   `OLT_ASSERT(dfe_in_window_a, |dfe_valid_i |-> running && slot_q != LastSlot, clk_i, rst_ni)
+  `OLT_ASSERT(count_next_a, slot_q < SlotWidth'(NumQuarters) || count_next_q == count_q + 1'b1,
+              clk_i, rst_ni)
   `OLT_ASSERT(slot_in_range_a, slot_q <= LastSlot, clk_i, rst_ni)
   `OLT_ASSERT(raw_period_a, raw_valid_q |=> !raw_valid_q, clk_i, rst_ni)
   `OLT_ASSERT(frame_slot_zero_a, $rose(frame_q.valid) |-> slot_q == '0, clk_i, rst_ni)

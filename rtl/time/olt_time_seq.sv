@@ -27,13 +27,14 @@ module olt_time_seq
   localparam int unsigned StepWidth = $clog2(CountWidth);
   localparam int unsigned RemWidth = PeriodWidth + 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     SeqIdle,
     SeqTargetHi,
     SeqDiffLo,
     SeqDiffHi,
     SeqDivide,
     SeqOffset,
+    SeqOffsetZero,
     SeqSumLo,
     SeqSumHi
   } olt_seq_state_e;
@@ -59,33 +60,21 @@ module olt_time_seq
   assign rem_shift = {rem_q, work_q[CountWidth-1]};
   assign rem_sub   = rem_shift - (RemWidth + 1)'(period_i);
 
-  // Half-word sums
-  logic [  HalfWidth:0] sum_lo;
-  logic [HalfWidth-1:0] sum_hi;
+  // Half-word sums, one adder per use so that no operand passes a state mux
+  logic [HalfWidth-1:0] target_hi_sum;
   logic [  HalfWidth:0] diff_lo;
   logic [  HalfWidth:0] diff_hi;
+  logic [  HalfWidth:0] sum_lo;
+  logic [  HalfWidth:0] advance_lo;
+  logic [HalfWidth-1:0] advance_hi;
 
-  always_comb begin
-    sum_lo  = '0;
-    sum_hi  = '0;
-    diff_lo = '0;
-    diff_hi = '0;
-    unique case (state_q)
-      SeqTargetHi: sum_hi = target_q[CountWidth-1:HalfWidth] + HalfWidth'(carry_q);
-      SeqDiffLo: diff_lo = {1'b0, target_q[HalfWidth-1:0]} - {1'b0, start_i[HalfWidth-1:0]};
-      SeqDiffHi:
-      diff_hi = {1'b0, target_q[CountWidth-1:HalfWidth]} -
-          {1'b0, start_i[CountWidth-1:HalfWidth]} - (HalfWidth + 1)'(carry_q);
-      SeqSumLo: sum_lo = {1'b0, target_q[HalfWidth-1:0]} + {1'b0, work_q[HalfWidth-1:0]};
-      SeqSumHi: sum_hi = target_q[CountWidth-1:HalfWidth] + HalfWidth'(carry_q);
-      default: begin
-        if (advance_q) begin
-          sum_lo = {1'b0, next_q[HalfWidth-1:0]} + (HalfWidth + 1)'(period_i);
-        end
-        sum_hi = next_q[CountWidth-1:HalfWidth] + HalfWidth'(carry_q);
-      end
-    endcase
-  end
+  assign target_hi_sum = target_q[CountWidth-1:HalfWidth] + HalfWidth'(carry_q);
+  assign diff_lo = {1'b0, target_q[HalfWidth-1:0]} - {1'b0, start_i[HalfWidth-1:0]};
+  assign diff_hi = {1'b0, target_q[CountWidth-1:HalfWidth]} -
+      {1'b0, start_i[CountWidth-1:HalfWidth]} - (HalfWidth + 1)'(carry_q);
+  assign sum_lo = {1'b0, target_q[HalfWidth-1:0]} + {1'b0, work_q[HalfWidth-1:0]};
+  assign advance_lo = {1'b0, next_q[HalfWidth-1:0]} + (HalfWidth + 1)'(period_i);
+  assign advance_hi = next_q[CountWidth-1:HalfWidth] + HalfWidth'(carry_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,16 +109,16 @@ module olt_time_seq
             advance_q <= 1'b1;
           end else if (advance_q) begin
             advance_q <= 1'b0;
-            {carry_q, next_q[HalfWidth-1:0]} <= sum_lo;
+            {carry_q, next_q[HalfWidth-1:0]} <= advance_lo;
           end else begin
             carry_q <= 1'b0;
           end
           if (!advance_q && carry_q) begin
-            next_q[CountWidth-1:HalfWidth] <= sum_hi;
+            next_q[CountWidth-1:HalfWidth] <= advance_hi;
           end
         end
         SeqTargetHi: begin
-          target_q[CountWidth-1:HalfWidth] <= sum_hi;
+          target_q[CountWidth-1:HalfWidth] <= target_hi_sum;
           carry_q <= 1'b0;
           state_q <= SeqDiffLo;
         end
@@ -162,7 +151,14 @@ module olt_time_seq
         end
         SeqOffset: begin
           // Distance from the target to the next term
-          work_q  <= (rem_q == '0) ? '0 : CountWidth'(RemWidth'(period_i) - rem_q);
+          work_q  <= CountWidth'(RemWidth'(period_i) - rem_q);
+          state_q <= SeqOffsetZero;
+        end
+        SeqOffsetZero: begin
+          // A target that is itself a term needs no offset
+          if (rem_q == '0) begin
+            work_q <= '0;
+          end
           state_q <= SeqSumLo;
         end
         SeqSumLo: begin
@@ -170,7 +166,7 @@ module olt_time_seq
           state_q <= SeqSumHi;
         end
         SeqSumHi: begin
-          next_q[CountWidth-1:HalfWidth] <= sum_hi;
+          next_q[CountWidth-1:HalfWidth] <= target_hi_sum;
           carry_q <= 1'b0;
           ready_q <= 1'b1;
           state_q <= SeqIdle;
