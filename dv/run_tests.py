@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+"""Test runner behind make test."""
+
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+SUITES = os.path.join(ROOT, "dv", "tests")
+WALL_LIMIT = 900
+
+
+def read_suite(path):
+    tests = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) != 4 or fields[1] not in ("top", "make") or fields[3] not in ("-", "known"):
+                sys.exit(f"run_tests: {path}:{number}: cannot parse '{line}'")
+            seeds = [int(seed) for seed in fields[2].split(",")]
+            tests.append({"name": fields[0], "kind": fields[1], "seeds": seeds, "known": fields[3] == "known"})
+    return tests
+
+
+def command_for(test, seed, build):
+    if test["kind"] == "top":
+        return [os.path.join(build, "olt_sim"), "--test", test["name"], "--seed", str(seed)]
+    return ["make", "--no-print-directory", f"BUILD={build}", test["name"], f"SEED={seed}"]
+
+
+def run_one(test, seed, build, log_dir):
+    log_path = os.path.join(log_dir, f"{test['name']}_{seed}.log")
+    begin = time.time()
+    command = command_for(test, seed, build)
+    if test["kind"] == "top" and not os.path.exists(command[0]):
+        with open(log_path, "w") as log:
+            log.write(f"{command[0]} does not exist\n")
+        return "cannot run", time.time() - begin, log_path
+    try:
+        with open(log_path, "w") as log:
+            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=WALL_LIMIT)
+        status = "pass" if result.returncode == 0 else "fail"
+    except subprocess.TimeoutExpired:
+        status = "timeout"
+    except OSError as error:
+        with open(log_path, "a") as log:
+            log.write(f"run_tests: {error}\n")
+        status = "cannot run"
+    return status, time.time() - begin, log_path
+
+
+def build_sim(build):
+    print("run_tests: building the harness (make sim)", flush=True)
+    begin = time.time()
+    result = subprocess.run(["make", "--no-print-directory", f"BUILD={build}", "sim"], cwd=ROOT)
+    print(f"run_tests: build {'done' if result.returncode == 0 else 'FAILED'} in {time.time() - begin:.0f} s",
+          flush=True)
+    return result.returncode == 0
+
+
+def outcome(status, known):
+    if known:
+        return "unexpected pass" if status == "pass" else f"known issue ({status})"
+    return status
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the unit and top-level tests")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--test")
+    parser.add_argument("--seed", type=int, default=None)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--suite", default="suite.txt", help="suite file in dv/tests")
+    args = parser.parse_args()
+    build = os.path.abspath(os.path.join(ROOT, args.build))
+    log_dir = os.path.join(build, "sim", "logs")
+    os.makedirs(log_dir, exist_ok=True)
+
+    suite = read_suite(os.path.join(SUITES, args.suite))
+    if args.test:
+        everything = suite + [test for name in sorted(os.listdir(SUITES)) if name.startswith("suite")
+                              and name != args.suite for test in read_suite(os.path.join(SUITES, name))]
+        matches = [test for test in everything if test["name"] == args.test]
+        if matches:
+            test = dict(matches[0])
+        else:
+            print(f"run_tests: {args.test} is not in the suite, running it as a top-level test", flush=True)
+            test = {"name": args.test, "kind": "top", "seeds": [1], "known": False}
+        test["seeds"] = [args.seed if args.seed is not None else test["seeds"][0]]
+        suite = [test]
+
+    jobs = [(test, seed) for test in suite for seed in test["seeds"]]
+    if any(test["kind"] == "top" for test, _ in jobs):
+        build_sim(build)
+
+    print(f"run_tests: {len(jobs)} runs on {args.jobs} workers", flush=True)
+    results = []
+    begin = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, test, seed, build, log_dir): (test, seed) for test, seed in jobs}
+        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
+            test, seed = futures[future]
+            status, seconds, log_path = future.result()
+            results.append((test, seed, status, seconds, log_path))
+            print(f"[{done}/{len(jobs)}] {test['name']} seed {seed}: {outcome(status, test['known'])} "
+                  f"({seconds:.1f} s)", flush=True)
+            if status != "pass" and not test["known"]:
+                with open(log_path) as log:
+                    tail = log.readlines()[-15:]
+                print("".join("    " + line for line in tail), end="", flush=True)
+
+    # Summary
+    order = {(test["name"], seed): index for index, (test, seed) in enumerate(jobs)}
+    results.sort(key=lambda item: order[(item[0]["name"], item[1])])
+    print(f"\n{'test':<28} {'seed':>5} {'kind':<5} {'result':<24} {'time':>8}")
+    failed = 0
+    for test, seed, status, seconds, log_path in results:
+        print(f"{test['name']:<28} {seed:>5} {test['kind']:<5} {outcome(status, test['known']):<24} {seconds:>7.1f}s")
+        if status != "pass" and not test["known"]:
+            failed += 1
+    passed = sum(1 for result in results if result[2] == "pass")
+    known = sum(1 for result in results if result[0]["known"] and result[2] != "pass")
+    print(f"\nrun_tests: {passed} passed, {failed} failed, {known} known issues, "
+          f"{time.time() - begin:.0f} s; logs in {log_dir}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,314 @@
+// Register, refusal and interrupt status tests
+
+#include <cstdio>
+#include <random>
+
+#include "regmap.h"
+#include "tests.h"
+
+using namespace regmap;
+
+void expect_eq(Harness& harness, uint64_t got, uint64_t want, const char* what) {
+  if (got != want) {
+    harness.log.error("%s: got 0x%llx, expected 0x%llx", what, (unsigned long long)got, (unsigned long long)want);
+  }
+}
+
+void expect_true(Harness& harness, bool condition, const char* what) {
+  if (!condition) harness.log.error("%s", what);
+}
+
+void bring_up(Harness& harness, bool rings) {
+  harness.log.info("reset");
+  harness.hard_reset();
+  expect_eq(harness, harness.apb.read(kId), kIdValue, "ID");
+  if (rings) harness.configure_rings(0x8000'0000ull, 256, 0x9000'0000ull, 8);
+  harness.apb.write(kIrqEnable, kIrqAll);
+}
+
+namespace {
+
+// Legal random values for each descriptor word, with its field mask
+struct DescField {
+  uint32_t offset;
+  uint32_t mask;
+};
+
+const DescField kDescFields[] = {
+    {0x04, 0x001F3F1F}, {0x08, 0x07FF3FFF}, {0x0C, 0x000F3FFF}, {0x10, 0x3FFF3FFF}, {0x14, 0x00003FFF},
+    {0x18, 0x000F3FFF}, {0x1C, 0x3FFF3FFF}, {0x20, 0x00003FFF}, {0x24, 0x001F3FFF}, {0x28, 0x000003FF},
+    {0x2C, 0xFFFFFFFF}, {0x30, 0xFFFFFFFF}, {0x34, 0xFFFFFFFF}, {0x38, 0xFFFFFFFF}, {0x40, 0xFFFFFFFF},
+    {0x44, 0xFFFFFFFF}, {0x48, 0x033F1F03}, {0x4C, 0xFFFFFFFF}, {0x50, 0xFFFFFFFF}, {0x54, 0xFFFFFFFF},
+    {0x58, 0xFFFFFFFF}, {0x5C, 0xFFFFFFFF}, {0x60, 0xFFFFFFFF},
+};
+
+uint32_t legal_value(uint32_t offset, std::mt19937& rng) {
+  uint32_t value = rng();
+  switch (offset) {
+    case 0x04:  // memory slot 0 to 47
+      return (value & 0x001F001F) | ((value >> 8) % 48) << 8;
+    case 0x08:  // L 1 to 16383, SEC_LEN 0 to 1024
+      return (1 + value % 16383) | ((value >> 16) % 1025) << 16;
+    case 0x0C:
+    case 0x18:  // 1 to 14 stages
+      return (value & 0x3FFF) | (1 + (value >> 16) % 14) << 16;
+    case 0x44:  // code rate up to MaxCodeRate
+      return value % (olt_model::kMaxCodeRate + 1);
+    case 0x48:  // INT_LEN 1 to 20, SPACING 1 to 40
+      return (value & 0x03000003) | (1 + (value >> 8) % 20) << 8 | (1 + (value >> 16) % 40) << 16;
+    default:
+      return value;
+  }
+}
+
+void test_regs_reset(Harness& harness, const RunOptions& options) {
+  harness.hard_reset();
+  ApbDriver& apb = harness.apb;
+
+  // Read every register after reset
+  harness.log.info("reset values");
+  expect_eq(harness, apb.read(kId), kIdValue, "ID");
+  expect_eq(harness, apb.read(kId | 3), kIdValue, "ID with address bits 1:0 set");
+  expect_eq(harness, apb.read(kCtrl), 0, "CTRL");
+  expect_eq(harness, apb.read(kSoftReset), 0, "SOFT_RESET");
+  expect_eq(harness, apb.read(kIrqStatus), 0, "IRQ_STATUS");
+  expect_eq(harness, apb.read(kIrqEnable), 0, "IRQ_ENABLE");
+  expect_eq(harness, apb.read(kEpochPeriod), 40000000, "EPOCH_PERIOD");
+  expect_eq(harness, apb.read(kEpochCtrl), 0, "EPOCH_CTRL");
+  for (uint32_t ring : {kDumpRing, kMeasRing}) {
+    expect_eq(harness, apb.read(ring + kRingWrIdx), 0, "ring WR_IDX");
+    expect_eq(harness, apb.read(ring + kRingRdIdx), 0, "ring RD_IDX");
+    expect_eq(harness, apb.read(ring + kRingCtrl) & 1, 0, "ring ENABLE");
+    expect_eq(harness, apb.read(ring + kRingStatus), 0, "ring STATUS");
+    expect_eq(harness, apb.read(ring + kRingDropCount), 0, "ring DROP_COUNT");
+  }
+  for (int word = 0; word < 3; word++) {
+    expect_eq(harness, apb.read(kChActive + 4 * word), 0, "CH_ACTIVE");
+    expect_eq(harness, apb.read(kChPool + 4 * word), 0, "CH_POOL");
+    expect_eq(harness, apb.read(kChLate + 4 * word), 0, "CH_LATE");
+  }
+  for (int c : {0, 13, 47, 95}) {
+    expect_eq(harness, apb.read(desc(c, kChCtrl)), 0, "CH_CTRL");
+    for (const DescField& field : kDescFields) expect_eq(harness, apb.read(desc(c, field.offset)), 0, "descriptor word");
+  }
+  expect_true(harness, !harness.env.pins.irq && !harness.env.pins.pps, "irq_o and pps_o low after reset");
+
+  // Write and read back the read-write registers
+  harness.log.info("read-write registers");
+  apb.write(kIrqEnable, 0xFFFFFFFF);
+  expect_eq(harness, apb.read(kIrqEnable), kIrqAll, "IRQ_ENABLE reserved bits");
+  apb.write(kIrqEnable, 0);
+  apb.write(kEpochStartLo, 0x12345678);
+  apb.write(kEpochStartHi, 0x9ABCDEF0);
+  apb.write(kEpochPeriod, 400000);
+  expect_eq(harness, apb.read(kEpochStartLo), 0x12345678, "EPOCH_START_LO");
+  expect_eq(harness, apb.read(kEpochStartHi), 0x9ABCDEF0, "EPOCH_START_HI");
+  expect_eq(harness, apb.read(kEpochPeriod), 400000, "EPOCH_PERIOD");
+  apb.write(kDumpRing + kRingBaseLo, 0xFFFFFFFF);
+  expect_eq(harness, apb.read(kDumpRing + kRingBaseLo), 0xFFFFFFC0, "BASE_LO bits 5:0");
+  apb.write(kDumpRing + kRingBaseHi, 0xFFFFFFFF);
+  expect_eq(harness, apb.read(kDumpRing + kRingBaseHi), 0xFF, "BASE_HI bits 39:32");
+  apb.write(kMeasRing + kRingSize, 65535);
+  expect_eq(harness, apb.read(kMeasRing + kRingSize), 65535, "SIZE");
+  apb.write(kMeasRing + kRingIrqTimeout, 0xDEADBEEF);
+  expect_eq(harness, apb.read(kMeasRing + kRingIrqTimeout), 0xDEADBEEF, "IRQ_TIMEOUT");
+  apb.write(kChPool + 8, 0xFFFFFFFF);
+  expect_eq(harness, apb.read(kChPool + 8), 0xFFFFFFFF, "CH_POOL word 2");
+  apb.write(kChPool + 8, 0);
+
+  // Fill descriptors with legal random values
+  std::mt19937 rng(uint32_t(options.seed));
+  for (int c : {1, 30, 95}) {
+    std::map<uint32_t, uint32_t> written;
+    for (const DescField& field : kDescFields) {
+      uint32_t value = legal_value(field.offset, rng);
+      apb.write(desc(c, field.offset), value);
+      written[field.offset] = value & field.mask;
+    }
+    for (auto& [offset, value] : written) {
+      char what[64];
+      std::snprintf(what, sizeof what, "channel %d word 0x%02x", c, offset);
+      expect_eq(harness, apb.read(desc(c, offset)), value, what);
+    }
+  }
+
+  // Code SRAM window
+  harness.log.info("code SRAM window");
+  std::map<uint32_t, uint32_t> code;
+  for (int i = 0; i < 64; i++) {
+    uint32_t word = rng() % 16384;
+    code[word] = rng();
+    apb.write(kCodeRam + 4 * word, code[word]);
+  }
+  for (auto& [word, value] : code) expect_eq(harness, apb.read(kCodeRam + 4 * word), value, "code SRAM word");
+}
+
+void test_regs_refused(Harness& harness, const RunOptions& options) {
+  harness.hard_reset();
+  ApbDriver& apb = harness.apb;
+
+  // Unmapped addresses
+  harness.log.info("unmapped addresses");
+  for (uint32_t addr : {0x014u, 0x0FCu, 0x10Cu, 0x280u, 0x634u, 0x704u, 0x800u, 0x103Cu, 0x4000u, 0x8000u,
+                        0xFFFFCu}) {
+    apb.read_refused(addr);
+    apb.write_refused(addr, 0xFFFFFFFF);
+  }
+
+  // Read-only registers keep their value
+  harness.log.info("read-only registers");
+  for (uint32_t addr : {kId, kCountLo, kCountHi, kSlipCount, kDumpRing + kRingWrIdx, kMeasRing + kRingWrIdx,
+                        kDumpRing + kRingStatus, kDumpRing + kRingDropCount, kChActive, kChActive + 8,
+                        kLatencyMax, kLoopDropCount}) {
+    uint32_t before = apb.read(addr);
+    apb.write_refused(addr, ~before);
+    if (addr != kCountLo && addr != kLatencyMax) expect_eq(harness, apb.read(addr), before, "read-only register");
+  }
+
+  // A write with any strobe low
+  harness.log.info("partial strobes");
+  for (uint8_t strb : {0x0, 0x7, 0xE, 0x1}) {
+    apb.write_refused(kIrqEnable, 0xFFFFFFFF, strb);
+    apb.write_refused(desc(3, 0x2C), 0xFFFFFFFF, strb);
+  }
+  expect_eq(harness, apb.read(kIrqEnable), 0, "IRQ_ENABLE after partial strobes");
+  expect_eq(harness, apb.read(desc(3, 0x2C)), 0, "START_FRAC after partial strobes");
+
+  // Epoch period range and the enable lock
+  harness.log.info("epoch registers");
+  for (uint32_t period : {0u, 1u, 399999u, 40000001u, 0xFFFFFFFFu}) apb.write_refused(kEpochPeriod, period);
+  expect_eq(harness, apb.read(kEpochPeriod), 40000000, "EPOCH_PERIOD after refusals");
+  apb.write(kEpochPeriod, 400000);
+  apb.write(kEpochPeriod, 40000000);
+  apb.write(kEpochStartLo, 5000);
+  apb.write(kEpochCtrl, 1);
+  apb.write_refused(kEpochStartLo, 6000);
+  apb.write_refused(kEpochStartHi, 1);
+  apb.write_refused(kEpochPeriod, 400000);
+  expect_eq(harness, apb.read(kEpochStartLo), 5000, "EPOCH_START_LO while enabled");
+  apb.write(kEpochCtrl, 0);
+  apb.write(kEpochStartLo, 6000);
+
+  // Ring registers
+  harness.log.info("ring registers");
+  apb.write(kDumpRing + kRingSize, 16);
+  apb.write_refused(kDumpRing + kRingRdIdx, 16);
+  apb.write_refused(kDumpRing + kRingRdIdx, 0xFFFF);
+  apb.write(kDumpRing + kRingRdIdx, 15);
+  expect_eq(harness, apb.read(kDumpRing + kRingRdIdx), 15, "RD_IDX");
+  apb.write(kDumpRing + kRingRdIdx, 0);
+  apb.write(kDumpRing + kRingBaseLo, 0x1000);
+  apb.write(kDumpRing + kRingCtrl, 1);
+  apb.write_refused(kDumpRing + kRingBaseLo, 0x2000);
+  apb.write_refused(kDumpRing + kRingBaseHi, 1);
+  apb.write_refused(kDumpRing + kRingSize, 32);
+  expect_eq(harness, apb.read(kDumpRing + kRingBaseLo), 0x1000, "BASE_LO while enabled");
+  expect_eq(harness, apb.read(kDumpRing + kRingSize), 16, "SIZE while enabled");
+  apb.write(kDumpRing + kRingCtrl, 0);
+
+  // Update group field ranges
+  harness.log.info("descriptor ranges");
+  uint32_t good = (20u << 8) | (40u << 16);
+  apb.write(desc(7, kUpdCtrl), good);
+  for (uint32_t bad : {(0u << 8) | (4u << 16), (21u << 8) | (4u << 16), (31u << 8) | (4u << 16),
+                       (4u << 8) | (0u << 16), (4u << 8) | (41u << 16), (4u << 8) | (63u << 16)}) {
+    apb.write_refused(desc(7, kUpdCtrl), bad);
+  }
+  expect_eq(harness, apb.read(desc(7, kUpdCtrl)), good, "UPD_CTRL after refusals");
+  apb.write(desc(7, 0x44), olt_model::kMaxCodeRate);
+  apb.write_refused(desc(7, 0x44), olt_model::kMaxCodeRate + 1);
+  apb.write_refused(desc(7, 0x44), 0xFFFFFFFF);
+  expect_eq(harness, apb.read(desc(7, 0x44)), olt_model::kMaxCodeRate, "CODE_RATE after refusals");
+
+  // Arm on an idle channel
+  harness.log.info("arm on idle channels");
+  apb.write_refused(desc(7, kChCtrl), kArm);
+  apb.write_refused(desc(7, kChCtrl), kGo | kArm);
+  expect_eq(harness, apb.read(desc(7, kChCtrl)), 0, "CH_CTRL after refused arm");
+  expect_eq(harness, apb.read(kChActive), 0, "CH_ACTIVE after refused arm");
+
+  // Pooled channels refuse descriptor writes
+  harness.log.info("pooled channels");
+  apb.write(kChPool, 1u << 9);
+  apb.write_refused(desc(9, 0x2C), 0x55);
+  apb.write_refused(desc(9, kUpdCtrl), good);
+  apb.write_refused(desc(9, kChCtrl), kGo);
+  apb.write(desc(10, 0x2C), 0x66);
+  apb.write(kChPool, 0);
+  expect_eq(harness, apb.read(desc(9, 0x2C)), 0, "pooled channel START_FRAC");
+  expect_eq(harness, apb.read(kChActive), 0, "CH_ACTIVE after pooled go");
+  apb.write(desc(9, 0x2C), 0x55);
+  expect_eq(harness, apb.read(desc(9, 0x2C)), 0x55, "START_FRAC after the pool bit cleared");
+  expect_eq(harness, apb.read(kIrqStatus), 0, "IRQ_STATUS after refusals");
+}
+
+// Clear SLIP with a write whose completion sweeps across a new slip event
+void test_regs_w1c(Harness& harness, const RunOptions& options) {
+  bring_up(harness, false);
+  ApbDriver& apb = harness.apb;
+  apb.write(kIrqEnable, kIrqSlip);
+  harness.enable_time_base();
+  harness.run_frames(20);
+  apb.write(kIrqStatus, kIrqAll);
+  expect_eq(harness, apb.read(kIrqStatus) & kIrqSlip, 0, "SLIP before the first slip");
+
+  uint32_t slips = apb.read(kSlipCount) >> 16;
+  enum Outcome { kDipSet, kHeldSet, kCleared, kOther };
+  std::vector<Outcome> outcomes;
+  const char* names[] = {"dip-set", "held-set", "cleared", "other"};
+  for (int offset = 0; offset <= 72; offset++) {
+    // Make sure the bit is set
+    if (!(apb.read(kIrqStatus) & kIrqSlip)) {
+      harness.source.missing.insert({1, harness.current_frame() + 4});
+      harness.run_frames(12);
+      slips++;
+    }
+
+    // Leave out one band-1 strobe and clear the bit near it
+    uint64_t frame = harness.current_frame() + 8;
+    harness.source.missing.insert({1, frame});
+    uint64_t strobe = harness.frame0_cycle() + 12 * frame;
+    uint64_t done = strobe + offset;
+    while (harness.env.cycle() < done - 2) harness.env.tick();
+    bool dip = false;
+    apb.start(true, kIrqStatus, kIrqSlip);
+    while (apb.busy()) {
+      harness.env.tick();
+      dip |= !harness.env.pins.irq;
+    }
+    if (apb.result().done_cycle != done) harness.log.error("clear completed at %llu, wanted %llu",
+                                                          (unsigned long long)apb.result().done_cycle,
+                                                          (unsigned long long)done);
+    for (int i = 0; i < 120; i++) {
+      harness.env.tick();
+      dip |= !harness.env.pins.irq;
+    }
+    slips++;
+    bool set = apb.read(kIrqStatus) & kIrqSlip;
+    bool irq = harness.env.pins.irq;
+    Outcome outcome = set && irq ? (dip ? kDipSet : kHeldSet) : (!set && !irq ? kCleared : kOther);
+    outcomes.push_back(outcome);
+    expect_eq(harness, apb.read(kSlipCount) >> 16, slips, "band-1 slip count");
+  }
+
+  // Expect dips while the clear leads, one held case, then clears
+  std::string pattern;
+  for (Outcome outcome : outcomes) pattern += "DHCX"[outcome];
+  harness.log.info("outcomes by clear offset 0..72: %s", pattern.c_str());
+  size_t held = pattern.find('H');
+  bool shape = held != std::string::npos && pattern.find('X') == std::string::npos &&
+               pattern.find_first_not_of('D') == held && held + 1 < pattern.size() &&
+               pattern.find_first_not_of('C', held + 1) == std::string::npos;
+  if (!shape) {
+    harness.log.error("W1C sweep does not show exactly one clear in the event cycle that leaves SLIP set "
+                      "(D: %s, H: %s, C: %s)", names[0], names[1], names[2]);
+  }
+}
+
+}  // namespace
+
+void register_reg_tests(std::vector<TestCase>& tests) {
+  tests.push_back({"regs_reset", 200000, test_regs_reset, "reset values, read-write registers, code SRAM window"});
+  tests.push_back({"regs_refused", 200000, test_regs_refused, "PSLVERR cases with no state change"});
+  tests.push_back({"regs_w1c", 400000, test_regs_w1c, "SLIP cleared in the cycle of a new slip stays set"});
+}

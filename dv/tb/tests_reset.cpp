@@ -1,0 +1,200 @@
+// Hard and soft resets under traffic
+
+#include <cstdio>
+#include <random>
+
+#include "regmap.h"
+#include "tests.h"
+
+using namespace regmap;
+using olt_model::Descriptor;
+using olt_model::SatelliteConfig;
+
+namespace {
+
+constexpr uint64_t kFramesPerMs = 40000;
+
+// Start channels 0 to count-1 on C/A satellites, with staggered code phases
+void start_traffic(Harness& harness, int count, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  uint64_t start = harness.current_frame() + 600;
+  for (int c = 0; c < count; c++) {
+    SatelliteConfig sat;
+    sat.id = 1 + c % 32;
+    sat.cn0_dbhz = 46.0;
+    sat.doppler_hz = -3000.0 + 250.0 * c;
+    sat.code_phase_chips = double(rng() % 1023);
+    int index = harness.generator.add_satellite(sat);
+    Descriptor desc = harness.generator.descriptor_for(index, start);
+    desc.start.start_at_count = true;
+    desc.update.int_len = 1;
+    desc.update.spacing = 8;
+    desc.update.loop = default_loop_config();
+    harness.write_descriptor(c, desc);
+    if (!harness.go(c)) harness.log.error("channel %d: go refused", c);
+  }
+}
+
+// Run until a write burst is outstanding, so the reset lands in mid-traffic
+void wait_for_bursts(Harness& harness) {
+  bool busy = harness.env.run_until([&] { return harness.axi.outstanding() > 0; }, 2 * 12 * kFramesPerMs);
+  if (!busy) harness.log.error("no write traffic to reset into");
+}
+
+void expect_quiet_outputs(Harness& harness, const char* when) {
+  const Pins& pins = harness.env.pins;
+  if (pins.pready || pins.awvalid || pins.wvalid || pins.bready || pins.irq || pins.pps) {
+    harness.log.error("%s: pready %d awvalid %d wvalid %d bready %d irq %d pps %d, all must be low", when,
+                      pins.pready, pins.awvalid, pins.wvalid, pins.bready, pins.irq, pins.pps);
+  }
+}
+
+void test_reset_hard(Harness& harness, const RunOptions& options) {
+  bring_up(harness);
+  harness.enable_time_base();
+  start_traffic(harness, 12, options.seed);
+  harness.run_frames(1200);
+  wait_for_bursts(harness);
+
+  // Assert the reset in mid-traffic and watch the outputs
+  harness.log.info("hard reset with %d bursts outstanding", harness.axi.outstanding());
+  harness.env.pins.rst_n = false;
+  for (int i = 0; i < 9; i++) {
+    harness.env.tick();
+    if (i > 0) expect_quiet_outputs(harness, "in reset");
+  }
+  harness.env.pins.rst_n = true;
+
+  // Start a read in the first cycle after the reset ends
+  harness.apb.start(false, kId, 0);
+  for (int i = 0; i < 2; i++) {
+    harness.env.tick();
+    expect_quiet_outputs(harness, "in the reset release cycles");
+  }
+  while (harness.apb.busy()) harness.env.tick();
+  expect_eq(harness, harness.apb.result().rdata, kIdValue, "ID read in the first cycle after reset");
+  expect_true(harness, !harness.apb.result().slverr, "ID read after reset got PSLVERR");
+
+  // Everything back at reset values
+  expect_eq(harness, harness.apb.read(kCtrl), 0, "CTRL after reset");
+  expect_eq(harness, harness.apb.read(kChActive), 0, "CH_ACTIVE after reset");
+  expect_eq(harness, harness.apb.read(kDumpRing + kRingWrIdx), 0, "dump WR_IDX after reset");
+  expect_eq(harness, harness.apb.read(kIrqStatus), 0, "IRQ_STATUS after reset");
+  expect_eq(harness, harness.apb.read(desc(3, 0x2C)), 0, "descriptor after reset");
+
+  // Track again from scratch against a fresh model
+  harness.log.info("restart after the hard reset");
+  uint64_t matched_before = harness.dump_matches;
+  harness.restart_model();
+  harness.configure_rings(0x8000'0000ull, 256, 0x9000'0000ull, 8);
+  harness.enable_time_base();
+  start_traffic(harness, 2, options.seed + 1);
+  harness.run_frames(2 * kFramesPerMs + 2000);
+  harness.settle_and_check();
+  if (harness.dump_matches < matched_before + 3) harness.log.error("too few dumps matched after the hard reset");
+}
+
+void test_reset_soft_track(Harness& harness, const RunOptions& options) {
+  bring_up(harness);
+  harness.enable_time_base();
+  start_traffic(harness, 12, options.seed);
+  harness.run_frames(kFramesPerMs + 1200);
+  wait_for_bursts(harness);
+
+  // Reset the tracking engine and access a descriptor in the next cycle
+  harness.log.info("tracking soft reset");
+  uint32_t frac = uint32_t(harness.shadow[3].start.start_frac);
+  harness.apb.write(kSoftReset, kSrstTrack);
+  uint64_t reset_cycle = harness.apb.result().done_cycle;
+  harness.apb.max_access_cycles = 100000;
+  uint32_t readback = harness.apb.read(desc(3, 0x2C));
+  harness.apb.max_access_cycles = 66;
+  expect_eq(harness, readback, frac, "descriptor kept through the tracking soft reset");
+  expect_eq(harness, harness.apb.read(kSoftReset), 0, "SOFT_RESET after the access");
+  for (int word = 0; word < 3; word++) expect_eq(harness, harness.apb.read(kChActive + 4 * word), 0, "CH_ACTIVE");
+  expect_eq(harness, harness.apb.read(desc(3, kChCtrl)) & 3, 0, "CH_CTRL after the soft reset");
+
+  // Dumps near the reset may be dropped with the engine's queue
+  uint64_t reset_frame = harness.first_frame_at_or_after(reset_cycle, 0);
+  harness.stop_model_channels(reset_cycle);
+  harness.discard_lo = reset_frame > 40 ? reset_frame - 40 : 0;
+  harness.discard_hi = reset_frame + 40;
+  harness.run_frames(400);
+  harness.drain_rings();
+  harness.run_frames(200);
+  harness.prune_discarded();
+
+  // Restart two channels and track them
+  harness.log.info("restart after the tracking soft reset");
+  uint64_t matched = harness.dump_matches;
+  start_traffic(harness, 2, options.seed + 5);
+  harness.run_frames(2 * kFramesPerMs + 2000);
+  harness.settle_and_check();
+  std::printf("dumps discarded around the reset: %llu\n", (unsigned long long)harness.discarded);
+  if (harness.dump_matches < matched + 3) harness.log.error("too few dumps matched after the soft reset");
+}
+
+void test_reset_soft_ring(Harness& harness, const RunOptions& options) {
+  bring_up(harness);
+  harness.enable_time_base();
+  start_traffic(harness, 12, options.seed);
+  harness.run_frames(1200);
+  wait_for_bursts(harness);
+
+  // Reset the dump ring with bursts in flight
+  harness.log.info("dump ring soft reset with %d bursts outstanding", harness.axi.outstanding());
+  harness.apb.write(kSoftReset, kSrstDumpRing);
+  uint64_t reset_cycle = harness.apb.result().done_cycle;
+  harness.apb.max_access_cycles = 100000;
+  uint32_t write_index = harness.apb.read(kDumpRing + kRingWrIdx);
+  harness.apb.max_access_cycles = 66;
+  expect_eq(harness, write_index, 0, "WR_IDX in the first access after the ring reset");
+  expect_eq(harness, harness.apb.read(kSoftReset), 0, "SOFT_RESET after the access");
+  expect_eq(harness, harness.apb.read(kDumpRing + kRingRdIdx), 0, "RD_IDX after the ring reset");
+  expect_eq(harness, harness.apb.read(kDumpRing + kRingStatus), 0, "STATUS after the ring reset");
+
+  // Records staged or in flight at the reset are gone; later ones must match
+  uint64_t reset_frame = harness.first_frame_at_or_after(reset_cycle, 0);
+  harness.discard_lo = reset_frame > 400 ? reset_frame - 400 : 0;
+  harness.discard_hi = reset_frame + 20;
+  harness.dump_ring.read_index = 0;
+  for (int c = 0; c < olt_model::kNumChannels; c++) harness.received_dumps[c].clear();
+  harness.run_frames(300);
+  harness.prune_discarded();
+
+  // The measurement ring runs on through the reset
+  uint64_t matched = harness.dump_matches;
+  harness.run_frames(2 * kFramesPerMs);
+  harness.settle_and_check();
+  if (harness.dump_matches < matched + 12) harness.log.error("too few dumps matched after the ring reset");
+}
+
+void test_reset_soft_acq(Harness& harness, const RunOptions& options) {
+  bring_up(harness);
+  harness.apb.write(0x508, 1023);
+  harness.enable_time_base();
+  start_traffic(harness, 4, options.seed);
+  harness.run_frames(1200);
+
+  // Reset acquisition while tracking runs; tracking must not notice
+  harness.apb.write(kSoftReset, kSrstAcq);
+  harness.apb.max_access_cycles = 100000;
+  expect_eq(harness, harness.apb.read(0x508), 1023, "ACQ_CODE_LEN kept through the acquisition soft reset");
+  harness.apb.max_access_cycles = 66;
+  expect_eq(harness, harness.apb.read(kSoftReset), 0, "SOFT_RESET after the access");
+  harness.run_frames(2 * kFramesPerMs);
+  harness.settle_and_check();
+  if (harness.dump_matches < 6) harness.log.error("too few dumps matched around the acquisition reset");
+}
+
+}  // namespace
+
+void register_reset_tests(std::vector<TestCase>& tests) {
+  tests.push_back({"reset_hard", 6000000, test_reset_hard, "hard reset under traffic, access in the first cycle after"});
+  tests.push_back({"reset_soft_track", 6000000, test_reset_soft_track,
+                   "tracking soft reset under traffic, descriptor access right after, restart"});
+  tests.push_back({"reset_soft_ring", 6000000, test_reset_soft_ring,
+                   "dump ring soft reset with bursts in flight, access right after"});
+  tests.push_back({"reset_soft_acq", 6000000, test_reset_soft_acq,
+                   "acquisition soft reset while tracking runs, access right after"});
+}

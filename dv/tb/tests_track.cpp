@@ -1,0 +1,167 @@
+// Tracking tests with the reference model
+
+#include <cmath>
+#include <cstdio>
+
+#include "regmap.h"
+#include "tests.h"
+
+using namespace regmap;
+using olt_model::Descriptor;
+using olt_model::SatelliteConfig;
+
+// Add a C/A satellite with seeded code phase and carrier phase
+int add_ca(Harness& harness, int prn, double doppler, double cn0, std::mt19937_64& rng, double code_phase) {
+  SatelliteConfig sat;
+  sat.id = prn;
+  sat.band = 0;
+  sat.cn0_dbhz = cn0;
+  sat.doppler_hz = doppler;
+  sat.code_phase_chips = code_phase >= 0 ? code_phase : double(rng() % 1023000) / 1000.0;
+  sat.carrier_phase_cycles = double(rng() % 1000) / 1000.0;
+  return harness.generator.add_satellite(sat);
+}
+
+Descriptor track_descriptor(Harness& harness, int sat, uint64_t start, int int_len, int spacing) {
+  Descriptor desc = harness.generator.descriptor_for(sat, start);
+  desc.start.start_at_count = true;
+  desc.update.int_len = uint8_t(int_len);
+  desc.update.spacing = uint8_t(spacing);
+  desc.update.loop = default_loop_config();
+  return desc;
+}
+
+// All channels on one sample: same start sample, chip and rate
+void start_aligned(Harness& harness, int channels, uint64_t start, int int_len) {
+  std::mt19937_64 rng(99);
+  for (int c = 0; c < channels; c++) {
+    int sat = add_ca(harness, 1 + c % 32, -4000.0 + 83.0 * c, 44.0, rng);
+    Descriptor desc = track_descriptor(harness, sat, start, int_len, 2 + c % 7);
+    desc.start.start_chip = 1000;
+    desc.start.start_frac = 0x8000'0000u;
+    desc.start.lfsr = olt_model::ca_lfsr_config(1 + c % 32, 1000);
+    desc.update.code_rate = harness.generator.code_rate_word(0);
+
+    // Hold the code rate, so every integration ends on the same sample
+    desc.update.code_mode = true;
+    harness.write_descriptor(c, desc);
+    expect_true(harness, harness.go(c), "go refused");
+  }
+}
+
+
+namespace {
+
+constexpr uint64_t kFramesPerMs = 40000;
+
+// Check the dump-to-update latency against 1,200 cycles and the LATENCY_MAX register
+void check_latency(Harness& harness, const char* title) {
+  harness.latency.print(title);
+  if (harness.latency.samples == 0) harness.log.error("no merged update seen");
+  if (harness.latency.worst * 12 > 1200) {
+    harness.log.error("dump-to-update latency %llu cycles exceeds 1,200", (unsigned long long)(12 * harness.latency.worst));
+  }
+  uint32_t reg = harness.apb.read(kLatencyMax);
+  std::printf("LATENCY_MAX register: %u frames\n", reg);
+  // The register also covers updates after the last one the model has checked
+  if (reg < harness.latency.worst || reg * 12 > 1200) {
+    harness.log.error("LATENCY_MAX %u frames, probe and model give at least %llu and the limit is 100", reg,
+                      (unsigned long long)harness.latency.worst);
+  }
+}
+
+void check_meas_latency(Harness& harness, uint64_t expected_records) {
+  uint64_t worst = 0;
+  for (uint64_t value : harness.meas_latency) worst = std::max(worst, value);
+  std::printf("measurement records: %zu, worst epoch-to-memory %llu cycles at %d cycles write latency\n",
+              harness.meas_latency.size(), (unsigned long long)worst, harness.axi.latency);
+  if (harness.meas_latency.size() < expected_records) harness.log.error("measurement records missing");
+  if (worst > 4800) harness.log.error("measurement record took %llu cycles, limit 4,800", (unsigned long long)worst);
+}
+
+void test_top_track(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  harness.enable_time_base();
+  int sat = add_ca(harness, 5, 1234.5, 45.0, rng);
+  uint64_t start = harness.current_frame() + 400;
+  harness.set_epoch(start + 2 * kFramesPerMs + 5555, 400000);
+  Descriptor desc = track_descriptor(harness, sat, start, 1, 4);
+  harness.log.info("channel 0 on PRN 5, start sample %llu", (unsigned long long)start);
+  harness.write_descriptor(0, desc);
+  expect_true(harness, harness.go(0), "go refused");
+  // The channel waits for its start sample from the read stage that took the go
+  uint32_t early = harness.apb.read(kChActive) & 1;
+  uint32_t state = (harness.apb.read(regmap::desc(0, kChCtrl)) >> 4) & 3;
+  harness.run_frames(100);
+  uint32_t later = harness.apb.read(kChActive) & 1;
+  if (!early || !later || state != 1) {
+    harness.log.error("while waiting: CH_ACTIVE bit 0 reads %u just after the go and %u 100 frames later, "
+                      "CH_CTRL state %u, expected 1, 1 and 1", early, later, state);
+  }
+
+  harness.run_frames(400 + 3 * kFramesPerMs);
+  harness.settle_and_check();
+
+  if (harness.dump_matches < 2) harness.log.error("only %llu dump records matched", (unsigned long long)harness.dump_matches);
+  if (harness.meas_matches != 1) harness.log.error("%llu measurement records matched, expected 1",
+                                                   (unsigned long long)harness.meas_matches);
+  check_latency(harness, "dump-to-update latency");
+  check_meas_latency(harness, 1);
+
+  // The measured phase must sit on the signal
+  if (!harness.matched_meas.empty()) {
+    const olt_model::MeasRecord& record = harness.matched_meas.front();
+    const olt_model::MeasEntry& entry = record.entries[0];
+    auto truth = harness.generator.code_phase(sat, record.header.count);
+    double error = entry.chip + entry.code_frac / 4294967296.0 - (truth.chip + truth.fraction);
+    error -= 1023.0 * std::round(error / 1023.0);
+    std::printf("channel 0 code error at the epoch: %.4f chips\n", error);
+    if (!entry.valid || std::fabs(error) > 0.5) harness.log.error("channel 0 off the signal at the epoch");
+  }
+}
+
+void test_top_all96(Harness& harness, const RunOptions& options) {
+  bring_up(harness);
+  harness.enable_time_base();
+  uint64_t start = harness.current_frame() + 3000;
+  start_aligned(harness, 96, start, 1);
+  harness.run_frames(start - harness.current_frame() + 3 * kFramesPerMs);
+  harness.settle_and_check();
+
+  // Every channel dumps on the same samples
+  bool aligned = true;
+  for (int c = 1; c < 96; c++) {
+    if (harness.matched_dumps[c].empty() || harness.matched_dumps[0].empty() ||
+        harness.matched_dumps[c].front().count != harness.matched_dumps[0].front().count) aligned = false;
+  }
+  expect_true(harness, aligned, "channels do not dump on one sample");
+  if (harness.dump_matches < 96 * 2) harness.log.error("only %llu dump records matched", (unsigned long long)harness.dump_matches);
+  check_latency(harness, "dump-to-update latency, 96 channels dumping on one sample");
+  std::printf("latency_target: worst %llu cycles (limit 1,200)\n", (unsigned long long)(12 * harness.latency.worst));
+}
+
+void test_top_meas_latency(Harness& harness, const RunOptions& options) {
+  bring_up(harness);
+  harness.enable_time_base();
+  uint64_t start = harness.current_frame() + 3000;
+  // Place the epoch two frames after a dump of every channel, so dump bursts compete with it
+  harness.set_epoch(start + 2 * kFramesPerMs + 881, 400000);
+  start_aligned(harness, 96, start, 1);
+
+  harness.run_frames(start - harness.current_frame() + 2 * kFramesPerMs + 2000);
+  harness.settle_and_check();
+  check_meas_latency(harness, 1);
+  std::printf("meas_target: worst %llu cycles (limit 4,800)\n",
+              (unsigned long long)(harness.meas_latency.empty() ? 0 : harness.meas_latency.front()));
+}
+
+}  // namespace
+
+void register_track_tests(std::vector<TestCase>& tests) {
+  tests.push_back({"top_track", 4000000, test_top_track,
+                   "one channel end to end, dumps and measurements against the model"});
+  tests.push_back({"top_all96", 2500000, test_top_all96, "all 96 channels dump in one sample, latency to the merge"});
+  tests.push_back({"top_meas_latency", 2500000, test_top_meas_latency,
+                   "measurement record in memory within 4,800 cycles of the epoch"});
+}
