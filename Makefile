@@ -27,6 +27,7 @@ ELAB_TOPS ?= $(BUILDS)
 -include dv/unit/dfe/dfe.mk
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
 
 all: lint elab test
 

@@ -144,4 +144,8 @@ effect on the design.
 
 .. include:: design/acquisition.rst
 
+.. include:: design/formal.rst
+
 .. include:: design/budgets.rst
+
+.. include:: design/implementation.rst

@@ -15,10 +15,30 @@ def parse_cells(path):
         if match:
             module = match.group(1)
             continue
-        match = re.match(r"^\s+(\d+)\s+[\d.]+\s+cells$", line) or re.match(r"^\s+Number of cells:\s+(\d+)", line) or re.match(r"^\s+(\d+)\s+cells$", line)
+        match = re.match(r"^\s+(\d+)\s+\S+\s+cells$", line) or re.match(r"^\s+Number of cells:\s+(\d+)", line) or re.match(r"^\s+(\d+)\s+cells$", line)
         if match and module:
             counts[module] = int(match.group(1))
     return counts
+
+
+def group(name):
+    """Reduce a flop or port name to its register, without bit index or cell suffix."""
+    name = re.sub(r"_reg(_\d+)?$", "", name.split("/")[0])
+    return re.sub(r"\[\d+\]", "", name)
+
+
+def parse_paths(path):
+    """Return (slack, start, end, named nets) for each path of an OpenSTA full report."""
+    paths = []
+    for block in path.read_text().split("Startpoint: ")[1:]:
+        start = block.split()[0]
+        end = re.search(r"Endpoint: (\S+)", block)
+        slack = re.search(r"^\s*(-?[\d.]+)\s+slack", block, re.MULTILINE)
+        if not end or not slack:
+            raise ValueError(f"unparsed timing path from {start}")
+        nets = [n for n in re.findall(r"^\s*(\S+) \(net\)", block, re.MULTILINE) if not n.startswith("_")]
+        paths.append((float(slack.group(1)), group(start), group(end.group(1)), nets))
+    return paths
 
 
 def main():
@@ -41,6 +61,13 @@ def main():
     wns = float(summary["wns_ps"])
     print(f"clock period {summary['period_ps']} ps, worst setup slack {wns:.1f} ps, "
           f"total negative slack {float(summary['tns_ps']):.1f} ps")
+
+    # Print the worst path into each register
+    print("worst path into each register (slack ps, startpoint -> endpoint, named nets between)")
+    for slack, start, end, nets in parse_paths(out / "timing_groups.rpt")[:15]:
+        between = ", ".join(dict.fromkeys(group(n) for n in nets if group(n) not in (start, end)))
+        print(f"{slack:8.1f}  {start} -> {end}" + (f"  via {between}" if between else ""))
+
     if wns < 0:
         print("synth: negative slack, see timing_paths.rpt")
         return 2

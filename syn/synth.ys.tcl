@@ -30,8 +30,18 @@ foreach lib [glob $libdir/fakeram7_*.lib] {
 read_slang -DSYNTHESIS -DOLT_ASAP7_MACROS --best-effort-hierarchy -f $filelist rtl/common/olt_ram_1p_macro.sv --top $top
 hierarchy -check -top $top
 
+# Keep the unit boundaries and flatten everything inside a unit, so that the mapper can buffer
+# nets that fan out across submodules, such as a RAM wrapper's read address
+foreach unit $::env(SYN_KEEP) {
+  setattr -mod -set keep_hierarchy 1 $unit
+}
+yosys proc
+flatten
+
 # Map to cells, keeping the unit hierarchy for the cell count
 synth -top $top
+# Name flops after the registers they hold so that timing paths are readable
+yosys rename -wire -suffix _reg t:*DFF*
 dfflibmap {*}$seqargs
 # Map with the classic mapper, because this ABC build crashes in &nf
 set script "+strash;ifraig;scorr;dc2;dretime;strash;dch,-f;map,-D,$period;topo;buffer,-N,8;upsize,-D,$period;dnsize,-D,$period"
@@ -42,6 +52,7 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 tee -o $out/cells.txt stat {*}$libargs
 
 # Write a flat netlist for timing
+yosys proc
 flatten
 opt_clean -purge
 tee -o $out/cells_flat.txt stat {*}$libargs

@@ -75,8 +75,11 @@ from the allocation index, so no running address has to be kept in step
 with ``BASE`` and ``SIZE`` writes. A dump record is 64 bytes, which is a
 shift. A measurement record is 49 blocks of 64 bytes, and 49 is formed as
 32 + 16 + 1 with one add per stage. The address is valid 2 (dump) or 3
-(measurement) cycles after the index or ``BASE`` changes, and no burst is
-requested before that. Within a measurement record the burst address steps
+(measurement) cycles after the index, ``BASE`` or ``SIZE`` changes, and no
+record is accepted or refused before that. The full check is registered in
+two steps (the next index, then the compare with ``RD_IDX``), both of which
+finish within that settle time, so a ``RD_IDX`` write reaches the check one
+cycle later. Within a measurement record the burst address steps
 inside its 4 KB page, and the page number is incremented only on a carry
 out of the page offset, to keep a 40-bit add out of the burst length path.
 

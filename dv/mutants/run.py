@@ -2,6 +2,7 @@
 """Apply each listed mutant to a copy of the repository and run its test."""
 
 import argparse
+import concurrent.futures
 import re
 import shutil
 import subprocess
@@ -14,9 +15,21 @@ from table import read_table, read_waivers
 ROOT = Path(__file__).resolve().parents[2]
 COPY_ITEMS = ["rtl", "dv", "sw", "syn", "Makefile"]
 
-# A test that fails on one of its checks, an assertion or its cycle watchdog prints one of these
-CHECK_FAILED = re.compile(
-    r"^(ERROR\b|FAIL\b|%Error: .*[Aa]ssert|.*assertion .* failed|.*watchdog)", re.MULTILINE)
+# What each test prints when one of its checks, an assertion or its cycle watchdog fails
+ASSERTION = r"%Error: .*Assertion failed"
+CHECKS = {
+    "test-dma": re.compile(rf"^ERROR cycle |^FAIL watchdog|{ASSERTION}", re.MULTILINE),
+    "dfe_test": re.compile(
+        rf": FAIL at result |: FAIL, \d+ results|{ASSERTION}|^tb_dfe: (watchdog expired|sample_valid at|"
+        r"no sample_valid|register access not answered|write not answered|\d+ timing failures)", re.MULTILINE),
+    "platform_test": re.compile(rf"^\[\d+\] ERROR |^FAIL: |{ASSERTION}", re.MULTILINE),
+    "loop_test": re.compile(
+        rf"^  FAIL: |^loop_cordic: FAIL|^cordic: watchdog|: mismatch on channel |: watchdog after |{ASSERTION}",
+        re.MULTILINE),
+    "acq_test": re.compile(
+        rf"^\[\w+\] FAIL (?!bench exit)|^FAIL: (write|watchdog)|^error: register access timed out|{ASSERTION}",
+        re.MULTILINE),
+}
 
 
 def copy_tree(work):
@@ -73,7 +86,7 @@ def judge(work, test, timeout, log_dir, name):
         return "time-out"
     if code == 0:
         return "survived"
-    if CHECK_FAILED.search(output):
+    if CHECKS[test].search(output):
         return "killed"
     return "crashed"
 
@@ -84,6 +97,7 @@ def main():
     parser.add_argument("--id", action="append", help="run only these mutants")
     parser.add_argument("--build", default="build", help="build folder of the repository")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per make call in seconds")
+    parser.add_argument("--jobs", type=int, default=1, help="mutants run side by side")
     args = parser.parse_args()
 
     rows = read_table()
@@ -94,6 +108,12 @@ def main():
         rows = [r for r in rows if r["id"] in args.id]
     if not rows:
         print("mutants: nothing selected", file=sys.stderr)
+        return 1
+
+    unknown = sorted({r["test"] for r in rows} - set(CHECKS))
+    if unknown:
+        print(f"mutants: no check pattern for {' '.join(unknown)}, so a kill cannot be told from a crash",
+              file=sys.stderr)
         return 1
 
     base = (ROOT / args.build / "mutants").resolve()
@@ -111,8 +131,7 @@ def main():
             return 1
         shutil.rmtree(work, ignore_errors=True)
 
-    results = []
-    for row in rows:
+    def run_one(row):
         work = base / f"m{row['id']}"
         started = time.monotonic()
         print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} ({row['test']})", flush=True)
@@ -124,8 +143,12 @@ def main():
         if outcome == "survived" and row["id"] in waived:
             outcome = "waived"
         print(f"mutants: {row['id']} {outcome} in {time.monotonic() - started:.0f} s", flush=True)
-        results.append((row, outcome))
         shutil.rmtree(work, ignore_errors=True)
+        return row, outcome
+
+    # Run the mutants, each in its own copy
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_one, rows))
 
     # Report every mutant
     print(f"{'id':>4} {'unit':9} {'class':8} {'result':15} line")

@@ -48,15 +48,18 @@ module olt_dma
   `include "olt_assert.svh"
 
   olt_dma_cfg_t    [NumRings-1:0]                   cfg;
-  logic            [NumRings-1:0]                   base_write;
+  logic            [NumRings-1:0]                   layout_write;
+  logic            [NumRings-1:0]                   size_write;
+  logic            [NumRings-1:0]                   in_flight;
+  logic                                             meas_active;
   olt_dma_status_t [NumRings-1:0]                   status;
   logic            [NumRings-1:0]                   busy;
   logic            [NumRings-1:0]                   flush;
   logic            [NumRings-1:0]                   idle;
   logic            [NumRings-1:0]                   accept;
+  logic            [NumRings-1:0]                   refuse;
   logic            [NumRings-1:0]                   halted;
   logic            [NumRings-1:0][AxiAddrWidth-1:0] addr;
-  logic            [NumRings-1:0]                   addr_valid;
   logic            [NumRings-1:0]                   alloc;
   logic            [NumRings-1:0]                   drop;
   olt_dma_resp_t   [NumRings-1:0]                   resp;
@@ -70,15 +73,17 @@ module olt_dma
 
   // Registers
   olt_dma_regs u_regs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .csr_req_i   (csr_req_i),
-      .csr_rsp_o   (csr_rsp_o),
-      .srst_busy_i (busy),
-      .flush_i     (flush),
-      .status_i    (status),
-      .cfg_o       (cfg),
-      .base_write_o(base_write)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .csr_req_i     (csr_req_i),
+      .csr_rsp_o     (csr_rsp_o),
+      .srst_busy_i   (busy),
+      .flush_i       (flush),
+      .status_i      (status),
+      .cfg_o         (cfg),
+      .in_flight_i   (in_flight),
+      .layout_write_o(layout_write),
+      .size_write_o  (size_write)
   );
 
   // Ring state
@@ -86,24 +91,25 @@ module olt_dma
     olt_dma_ring #(
         .RecordBlocks((r == RingMeas) ? MeasBlocks : DumpBlocks)
     ) u_ring (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .cfg_i       (cfg[r]),
-        .base_write_i(base_write[r]),
-        .status_o    (status[r]),
-        .srst_req_i  (srst_req_i[r]),
-        .srst_busy_o (busy[r]),
-        .idle_i      (idle[r]),
-        .flush_o     (flush[r]),
-        .accept_o    (accept[r]),
-        .halted_o    (halted[r]),
-        .addr_o      (addr[r]),
-        .addr_valid_o(addr_valid[r]),
-        .alloc_i     (alloc[r]),
-        .drop_i      (drop[r]),
-        .resp_i      (resp[r]),
-        .irq_o       (irq[r]),
-        .error_o     (error[r])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .cfg_i         (cfg[r]),
+        .layout_write_i(layout_write[r]),
+        .size_write_i  (size_write[r]),
+        .status_o      (status[r]),
+        .srst_req_i    (srst_req_i[r]),
+        .srst_busy_o   (busy[r]),
+        .idle_i        (idle[r]),
+        .flush_o       (flush[r]),
+        .accept_o      (accept[r]),
+        .refuse_o      (refuse[r]),
+        .halted_o      (halted[r]),
+        .addr_o        (addr[r]),
+        .alloc_i       (alloc[r]),
+        .drop_i        (drop[r]),
+        .resp_i        (resp[r]),
+        .irq_o         (irq[r]),
+        .error_o       (error[r])
     );
   end
 
@@ -128,12 +134,12 @@ module olt_dma
   );
 
   assign dump_head = dump_head_ready && !busy[RingDump];
-  assign req[RingDump].valid = dump_head && accept[RingDump] && addr_valid[RingDump];
+  assign req[RingDump].valid = dump_head && accept[RingDump];
   assign req[RingDump].addr = addr[RingDump];
   assign req[RingDump].len = LenWidth'(DumpBeats - 1);
   assign req[RingDump].last = 1'b1;
   assign alloc[RingDump] = grant[RingDump];
-  assign drop[RingDump] = dump_head && !accept[RingDump];
+  assign drop[RingDump] = dump_head && refuse[RingDump];
 
   // Measurement records
   olt_dma_meas u_meas (
@@ -147,7 +153,7 @@ module olt_dma
       .meas_release_o(meas_release_o),
       .accept_i      (accept[RingMeas]),
       .addr_i        (addr[RingMeas]),
-      .addr_valid_i  (addr_valid[RingMeas]),
+      .refuse_i      (refuse[RingMeas]),
       .halted_i      (halted[RingMeas]),
       .busy_i        (busy[RingMeas]),
       .idle_i        (idle[RingMeas]),
@@ -157,8 +163,13 @@ module olt_dma
       .grant_i       (grant[RingMeas]),
       .beat_valid_o  (beat_valid[RingMeas]),
       .beat_o        (beat[RingMeas]),
-      .beat_pop_i    (beat_pop[RingMeas])
+      .beat_pop_i    (beat_pop[RingMeas]),
+      .active_o      (meas_active)
   );
+
+  // Records in flight hold the ring layout
+  assign in_flight[RingDump] = !idle[RingDump];
+  assign in_flight[RingMeas] = !idle[RingMeas] || meas_active;
 
   // AXI write manager
   olt_dma_axi u_axi (

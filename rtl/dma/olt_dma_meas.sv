@@ -14,7 +14,7 @@ module olt_dma_meas
     output logic                               meas_release_o,
     input  logic                               accept_i,
     input  logic            [AxiAddrWidth-1:0] addr_i,
-    input  logic                               addr_valid_i,
+    input  logic                               refuse_i,
     input  logic                               halted_i,
     input  logic                               busy_i,
     input  logic                               idle_i,
@@ -24,7 +24,8 @@ module olt_dma_meas
     input  logic                               grant_i,
     output logic                               beat_valid_o,
     output logic            [   BeatWidth-1:0] beat_o,
-    input  logic                               beat_pop_i
+    input  logic                               beat_pop_i,
+    output logic                               active_o
 );
 
   `include "olt_assert.svh"
@@ -47,8 +48,8 @@ module olt_dma_meas
 
   // Record start
   assign start   = (state_q == MeasIdle) && meas_valid_i && !wait_low_q && !busy_i;
-  assign drop_o  = start && !accept_i;
-  assign alloc_o = start && accept_i && addr_valid_i;
+  assign drop_o  = start && refuse_i;
+  assign alloc_o = start && accept_i;
 
   // Bursts
   logic [ AxiAddrWidth-1:0] burst_addr_q;
@@ -74,7 +75,8 @@ module olt_dma_meas
   logic [AxiAddrWidth-1:PageShift] page_next;
   logic [AxiAddrWidth-1:0] next_addr;
 
-  assign offset_next = {1'b0, burst_addr_q[PageShift-1:0]} + (PageShift + 1)'({beats, {BeatShift{1'b0}}});
+  assign offset_next = {1'b0, burst_addr_q[PageShift-1:0]}
+      + (PageShift + 1)'({beats, {BeatShift{1'b0}}});
   assign page_next = burst_addr_q[AxiAddrWidth-1:PageShift] + 1'b1;
   assign next_addr = offset_next[PageShift] ? {page_next, offset_next[PageShift-1:0]}
       : {burst_addr_q[AxiAddrWidth-1:PageShift], offset_next[PageShift-1:0]};
@@ -171,6 +173,7 @@ module olt_dma_meas
   end
 
   assign meas_release_o = release_q;
+  assign active_o = (state_q == MeasRun);
 
   olt_dma_rows u_rows (
       .clk_i       (clk_i),

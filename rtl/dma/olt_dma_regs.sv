@@ -11,8 +11,10 @@ module olt_dma_regs
     input  logic            [NumRings-1:0] srst_busy_i,
     input  logic            [NumRings-1:0] flush_i,
     input  olt_dma_status_t [NumRings-1:0] status_i,
+    input  logic            [NumRings-1:0] in_flight_i,
     output olt_dma_cfg_t    [NumRings-1:0] cfg_o,
-    output logic            [NumRings-1:0] base_write_o
+    output logic            [NumRings-1:0] layout_write_o,
+    output logic            [NumRings-1:0] size_write_o
 );
 
   `include "olt_assert.svh"
@@ -34,6 +36,7 @@ module olt_dma_regs
   logic [31:0] rdata;
   olt_dma_cfg_t cfg_sel;
   olt_dma_status_t status_sel;
+  logic layout_locked;
   logic [31:0] wdata;
 
   // Decode the access
@@ -44,6 +47,7 @@ module olt_dma_regs
       && (word <= RegDropCount);
   assign cfg_sel = cfg_q[ring];
   assign status_sel = status_i[ring];
+  assign layout_locked = cfg_sel.enable || in_flight_i[ring];
   assign wdata = csr_req_i.wdata;
 
   // Hold an access to a ring in soft reset until the reset ends
@@ -59,15 +63,15 @@ module olt_dma_regs
       unique case (reg_sel)
         RegBaseLo: begin
           rdata  = {cfg_sel.base[31:BlockShift], {BlockShift{1'b0}}};
-          refuse = csr_req_i.write && cfg_sel.enable;
+          refuse = csr_req_i.write && layout_locked;
         end
         RegBaseHi: begin
           rdata  = 32'(cfg_sel.base[AxiAddrWidth-1:32]);
-          refuse = csr_req_i.write && cfg_sel.enable;
+          refuse = csr_req_i.write && layout_locked;
         end
         RegSize: begin
           rdata = 32'(cfg_sel.size);
-          refuse = csr_req_i.write && (cfg_sel.enable || (wdata < 32'(SizeMin))
+          refuse = csr_req_i.write && (layout_locked || (wdata < 32'(SizeMin))
               || (wdata[31:IdxWidth] != '0));
         end
         RegWrIdx: begin
@@ -104,7 +108,9 @@ module olt_dma_regs
     logic write_here;
 
     assign write_here = take && csr_req_i.write && !refuse && (ring == 1'(r));
-    assign base_write_o[r] = write_here && ((reg_sel == RegBaseLo) || (reg_sel == RegBaseHi));
+    assign layout_write_o[r] = write_here
+        && ((reg_sel == RegBaseLo) || (reg_sel == RegBaseHi) || (reg_sel == RegSize));
+    assign size_write_o[r] = write_here && (reg_sel == RegSize);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -115,7 +121,10 @@ module olt_dma_regs
         unique case (reg_sel)
           RegBaseLo: cfg_q[r].base[31:BlockShift] <= wdata[31:BlockShift];
           RegBaseHi: cfg_q[r].base[AxiAddrWidth-1:32] <= wdata[AxiAddrWidth-33:0];
-          RegSize: cfg_q[r].size <= wdata[IdxWidth-1:0];
+          RegSize: begin
+            cfg_q[r].size   <= wdata[IdxWidth-1:0];
+            cfg_q[r].rd_idx <= '0;
+          end
           RegRdIdx: cfg_q[r].rd_idx <= wdata[IdxWidth-1:0];
           RegCtrl: begin
             cfg_q[r].enable    <= wdata[0];
@@ -143,8 +152,8 @@ module olt_dma_regs
   assign cfg_o = cfg_q;
 
   `OLT_ASSERT(rsp_needs_req_a, !rsp_q.ready || csr_req_i.valid, clk_i, rst_ni)
-  `OLT_ASSERT(base_fixed_while_enabled_a,
-              !(base_write_o[0] && cfg_q[0].enable) && !(base_write_o[1] && cfg_q[1].enable),
+  `OLT_ASSERT(layout_fixed_while_enabled_a,
+              !(layout_write_o[0] && cfg_q[0].enable) && !(layout_write_o[1] && cfg_q[1].enable),
               clk_i, rst_ni)
   `OLT_ASSERT_KNOWN(req_valid_known_a, csr_req_i.valid, clk_i, rst_ni)
 

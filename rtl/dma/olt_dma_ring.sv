@@ -9,16 +9,17 @@ module olt_dma_ring
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  olt_dma_cfg_t                       cfg_i,
-    input  logic                               base_write_i,
+    input  logic                               layout_write_i,
+    input  logic                               size_write_i,
     output olt_dma_status_t                    status_o,
     input  logic                               srst_req_i,
     output logic                               srst_busy_o,
     input  logic                               idle_i,
     output logic                               flush_o,
     output logic                               accept_o,
+    output logic                               refuse_o,
     output logic                               halted_o,
     output logic            [AxiAddrWidth-1:0] addr_o,
-    output logic                               addr_valid_o,
     input  logic                               alloc_i,
     input  logic                               drop_i,
     input  olt_dma_resp_t                      resp_i,
@@ -33,16 +34,19 @@ module olt_dma_ring
   localparam int unsigned SettleWidth = 2;
 
   logic [IdxWidth-1:0] alloc_q;
+  logic [IdxWidth-1:0] alloc_next_q;
   logic [IdxWidth-1:0] wr_q;
-  logic [IdxWidth-1:0] alloc_next;
   logic [IdxWidth-1:0] wr_next;
-  logic full;
+  logic room_q;
+  logic settled;
+  logic open;
   logic busy_q;
   logic halted_q;
   logic error_q;
   logic [1:0] bresp_q;
   logic record_failed_q;
   logic [31:0] drop_count_q;
+  logic [1:0] drop_inc_q;
   logic [7:0] pending_q;
   logic [31:0] wait_q;
   logic irq_q;
@@ -55,12 +59,25 @@ module olt_dma_ring
     return (next >= {1'b0, size}) ? '0 : next[IdxWidth-1:0];
   endfunction
 
-  assign alloc_next = step(alloc_q, cfg_i.size);
   assign wr_next = step(wr_q, cfg_i.size);
 
-  // Take a record only while enabled, running and with room
-  assign full = (alloc_next == cfg_i.rd_idx) || (cfg_i.size < 16'd2);
-  assign accept_o = cfg_i.enable && !halted_q && !busy_q && !full;
+  // Check for room one stage ahead
+  // The next index and the room flag trail alloc_q by one and two cycles. Every alloc, flush or
+  // layout write restarts the settle count, which outlasts both, so a decision never sees them stale.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_next_q <= '0;
+      room_q       <= 1'b0;
+    end else begin
+      alloc_next_q <= step(alloc_q, cfg_i.size);
+      room_q       <= (alloc_next_q != cfg_i.rd_idx) && (cfg_i.size >= 16'd2);
+    end
+  end
+
+  // Take or refuse a record only once the address and room have settled
+  assign open = cfg_i.enable && !halted_q && !busy_q;
+  assign accept_o = settled && open && room_q;
+  assign refuse_o = settled && !(open && room_q);
   assign halted_o = halted_q;
 
   // Record address, BASE + index x record size
@@ -101,7 +118,7 @@ module olt_dma_ring
     assign scaled = {blocks_q[IdxWidth-1:0], {BlockShift{1'b0}}};
 
     `OLT_ASSERT(meas_blocks_a, RecordBlocks == 49, clk_i, rst_ni)
-    `OLT_ASSERT(blocks_fit_a, blocks_q[IdxWidth+5:IdxWidth] == '0 || !addr_valid_o, clk_i, rst_ni)
+    `OLT_ASSERT(blocks_fit_a, blocks_q[IdxWidth+5:IdxWidth] == '0 || !settled, clk_i, rst_ni)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,7 +127,7 @@ module olt_dma_ring
       settle_q <= '0;
     end else begin
       addr_q <= {cfg_i.base, {BlockShift{1'b0}}} + AxiAddrWidth'(scaled);
-      if (alloc_i || base_write_i || flush_o) begin
+      if (alloc_i || layout_write_i || flush_o) begin
         settle_q <= '0;
       end else if (settle_q != SettleWidth'(AddrStages)) begin
         settle_q <= settle_q + 1'b1;
@@ -118,8 +135,8 @@ module olt_dma_ring
     end
   end
 
-  assign addr_o = addr_q;
-  assign addr_valid_o = (settle_q == SettleWidth'(AddrStages));
+  assign addr_o  = addr_q;
+  assign settled = (settle_q == SettleWidth'(AddrStages));
 
   // Write responses
   logic first_error;
@@ -134,12 +151,10 @@ module olt_dma_ring
   assign publish = record_done && !record_failed && !halted_q;
   assign late_drop = record_done && !record_failed && halted_q;
 
-  // Count drops, saturating
-  logic [ 1:0] drop_inc;
+  // Count drops, saturating, one cycle after they happen
   logic [32:0] drop_sum;
 
-  assign drop_inc = 2'(drop_i) + 2'(late_drop);
-  assign drop_sum = {1'b0, drop_count_q} + 33'(drop_inc);
+  assign drop_sum = {1'b0, drop_count_q} + 33'(drop_inc_q);
 
   // Interrupt coalescing
   logic [7:0] irq_count;
@@ -165,6 +180,7 @@ module olt_dma_ring
       bresp_q         <= '0;
       record_failed_q <= 1'b0;
       drop_count_q    <= '0;
+      drop_inc_q      <= '0;
       pending_q       <= '0;
       wait_q          <= '0;
       irq_q           <= 1'b0;
@@ -172,6 +188,7 @@ module olt_dma_ring
     end else begin
       irq_q         <= notify && !flush_o;
       error_pulse_q <= first_error;
+      drop_inc_q    <= 2'(drop_i) + 2'(late_drop);
 
       if (drop_sum[32]) begin
         drop_count_q <= '1;
@@ -194,8 +211,11 @@ module olt_dma_ring
           busy_q <= 1'b1;
         end
 
-        if (alloc_i) begin
-          alloc_q <= alloc_next;
+        // A new SIZE starts both indices over
+        if (size_write_i) begin
+          alloc_q <= '0;
+        end else if (alloc_i) begin
+          alloc_q <= alloc_next_q;
         end
 
         if (first_error) begin
@@ -210,7 +230,9 @@ module olt_dma_ring
           record_failed_q <= 1'b1;
         end
 
-        if (publish) begin
+        if (size_write_i) begin
+          wr_q <= '0;
+        end else if (publish) begin
           wr_q <= wr_next;
         end
 
@@ -240,7 +262,12 @@ module olt_dma_ring
   assign status_o.error = error_q;
   assign status_o.drop_count = drop_count_q;
 
-  `OLT_ASSERT(alloc_accepted_a, !alloc_i || (accept_o && addr_valid_o), clk_i, rst_ni)
+  `OLT_ASSERT(alloc_accepted_a, !alloc_i || accept_o, clk_i, rst_ni)
+  `OLT_ASSERT(drop_refused_a, !drop_i || refuse_o, clk_i, rst_ni)
+  `OLT_ASSERT(size_write_idle_a, !size_write_i || (!cfg_i.enable && !alloc_i && !resp_i.valid),
+              clk_i, rst_ni)
+  `OLT_ASSERT(settle_covers_room_a, !settled || (alloc_next_q == step(alloc_q, cfg_i.size)), clk_i,
+              rst_ni)
   `OLT_ASSERT(drop_not_alloc_a, !(alloc_i && drop_i), clk_i, rst_ni)
   `OLT_ASSERT(wr_behind_alloc_a, !publish || (wr_q != alloc_q), clk_i, rst_ni)
   `OLT_ASSERT_KNOWN(resp_valid_known_a, resp_i.valid, clk_i, rst_ni)

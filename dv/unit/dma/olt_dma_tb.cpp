@@ -644,6 +644,8 @@ class Bench {
     wr(reg(r, kBaseHi), uint32_t(base >> 32));
     wr(reg(r, kSize), size);
     wr(reg(r, kIrqTimeout), timeout);
+    // A SIZE write sets WR_IDX and RD_IDX to zero
+    fw_rd_[r] = 0;
     ring_[r].base = base;
     ring_[r].size = size;
     ring_[r].enable = true;
@@ -1117,6 +1119,40 @@ int test_regs(Bench& tb) {
   tb.expect_eq("IRQ_TIMEOUT", tb.rd(reg(kMeas, kIrqTimeout)), 0xDEADBEEF);
   tb.expect_eq("dump IRQ_TIMEOUT untouched", tb.rd(reg(kDump, kIrqTimeout)), 0);
   tb.wr(reg(kDump, kCtrl), 0);
+
+  // A SIZE write sets both indices to zero
+  tb.wr(reg(kDump, kSize), 10);
+  tb.wr(reg(kDump, kRdIdx), 7);
+  tb.wr(reg(kDump, kSize), 12);
+  tb.expect_eq("RD_IDX after a SIZE write", tb.rd(reg(kDump, kRdIdx)), 0);
+  tb.expect_eq("WR_IDX after a SIZE write", tb.rd(reg(kDump, kWrIdx)), 0);
+
+  // The layout is held while records are in flight, even with the ring disabled
+  tb.latency_ = 400;
+  tb.setup_ring(kDump, 0x7000000, 8, 1, 0);
+  for (int i = 0; i < 3; i++) {
+    tb.drive_record(true);
+    tb.step();
+    tb.drive_record(false);
+    tb.idle(10);
+  }
+  uint64_t waited = 0;
+  while (tb.outstanding_ < 3 && waited++ < 300) tb.step();
+  if (tb.outstanding_ < 3) tb.fail("dump bursts not in flight for the layout check");
+  tb.wr(reg(kDump, kCtrl), 0);
+  tb.ring_[kDump].enable = false;
+  tb.csr(true, reg(kDump, kSize), 16, &err);
+  if (!err) tb.fail("SIZE write with records in flight accepted");
+  tb.csr(true, reg(kDump, kBaseLo), 0x8000000, &err);
+  if (!err) tb.fail("BASE write with records in flight accepted");
+  tb.idle(1500);
+  tb.expect_eq("WR_IDX after the records in flight", tb.rd(reg(kDump, kWrIdx)), 3);
+  tb.service(kDump);
+  tb.wr(reg(kDump, kSize), 16);
+  tb.ring_[kDump].size = 16;
+  tb.fw_rd_[kDump] = 0;
+  tb.expect_eq("WR_IDX after the ring went idle and SIZE was written", tb.rd(reg(kDump, kWrIdx)), 0);
+  tb.latency_ = 20;
 
   // A disabled ring drops and counts
   tb.ring_[kMeas].base = 0;
