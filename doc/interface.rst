@@ -117,8 +117,7 @@ While ``rst_ni`` is low and for the two cycles after it rises, ``pready_o``
 is low, ``awvalid`` and ``wvalid`` are low, ``bready`` is low and
 ``irq_o`` and ``pps_o`` are low. Every register then holds its reset value,
 every channel is idle, both rings are empty with their indices at zero and
-the time base is disabled. The contents of the code SRAM and of the channel
-descriptors' start and update groups are not reset.
+the time base is disabled. The code SRAM contents are not reset.
 
 APB access
 ----------
@@ -550,10 +549,9 @@ Channel descriptors (0x01000)
 Channel ``c`` has 32 words at ``0x1000 + 0x80 x c``. Words 0x04 to 0x38
 are the start group, taken at ``GO``. Words 0x40 to 0x60 are the update
 group, taken at ``GO`` and at each commit. Words 0x3C and 0x64 to 0x7C are
-unmapped. The start and update groups are held in RAM and are not reset:
-after reset they read back undefined values until you write them, so write
-every word of both groups before the first ``GO`` of a channel. ``CH_CTRL``
-is reset. All descriptor words are RW unless stated.
+unmapped. All descriptor words are RW unless stated and reset to zero. The
+start and update groups are cleared in the 12 cycles after the reset ends,
+and descriptor accesses wait until then.
 
 .. list-table::
    :header-rows: 1
