@@ -11,4 +11,9 @@ BUILDS ?= \
   olt_dma:rtl/olt_dma.f \
   olt_dfe:rtl/olt_dfe.f \
   olt_loop:rtl/olt_loop.f \
-  olt_acq:rtl/olt_acq.f
+  olt_acq:rtl/olt_acq.f \
+  olt_ctx:rtl/olt_ctx.f \
+  olt_top:rtl/olt.f
+
+# Yosys reads the whole design once; the units are part of it
+ELAB_TOPS ?= olt_top:rtl/olt.f
