@@ -86,8 +86,8 @@ Tracking path
      - high
      - The descriptor gives the prompt's phase at the start sample, and the
        code NCO runs at the prompt's phase.
-     - ``acq_cold`` hand-off at spacings 1, 20 and 40 (acquisition is not
-       built yet)
+     - ``acq_handoff_spacing``: hand-off at spacings 1, 20 and 40 reaching
+       tracking
    * - 8
      - All 96 channels enter a new memory-code word in one frame. 96
        requests take about 96 cycles, and an acquisition memory-code
@@ -97,8 +97,8 @@ Tracking path
        acquisition, then APB. Lanes are answered within 128 cycles and
        acquisition keeps a four-word replica FIFO. An assertion checks the
        bound.
-     - ``top_memcode_96`` with assertions on; the search beside it waits
-       for acquisition
+     - ``top_memcode_96`` with assertions on; ``acq_memcode_beside_96``
+       runs a memory-code search beside 96 memory-code channels
    * - 9
      - A 3-bit sample times a 3-bit carrier gives up to 24 per sample, which
        overflows 24 bits over 20 ms. Clean high-C/N0 inputs saturate.
@@ -161,8 +161,8 @@ Acquisition
      - A capture holds whole coherent periods only. The coherent length is
        limited to 1 ms for 10.23 Mcps codes and a longer one is refused with
        a status.
-     - ``acq_test``: 3 ms x 4 dwell against the NumPy grid, 2 ms on a 10.23
-       Mcps code refused
+     - ``acq_test`` cases ``dwell_3ms_x4`` (against the NumPy grid) and
+       ``refused`` (2 ms on a 10.23 Mcps code)
    * - 14
      - GLONASS 511-chip search: 766 cycles between the last drain of one
        bin and the first of the next, but a one-a-cycle scan of 1,024 sums
@@ -170,7 +170,8 @@ Acquisition
      - medium
      - The peak unit takes the four drain outputs directly during each
        bin's last drain.
-     - ``acq_test``: 511-chip search against the NumPy grid
+     - ``acq_test`` case ``code_511``: 511-chip search against the NumPy
+       grid
    * - 15 (R2 2)
      - A Galileo E1 signal whose chip edges fall a quarter chip from the
        resampler's half-chip boundaries correlates at 0.25 of its peak, a
@@ -180,7 +181,8 @@ Acquisition
      - BOC searches run a second time with the resampler phase moved by a
        quarter chip, and the stronger result is kept (worst loss about
        4 dB).
-     - ``acq_test`` BOC quarter-chip case
+     - ``acq_test`` case ``boc`` (a smoke test: two captures a quarter chip
+       apart, signal found)
    * - 16 (R2 3)
      - E1 with 4 ms coherent, 16 non-coherent sums and 128 bins takes about
        65 s. Hand-off then extrapolates the code phase over about 60 s, and
@@ -189,7 +191,8 @@ Acquisition
      - When a search used more than one capture, the winning bin and its
        neighbours are searched again on a fresh capture before hand-off,
        with that capture's code phase and sample count.
-     - ``acq_test`` multi-capture hand-off case
+     - ``acq_test`` case ``dwell_3ms_x4``: re-search on fresh captures and
+       hand-off against the model
    * - 17 (R2 4)
      - True Doppler 240 Hz from one bin and 260 Hz from the next: at 40
        dB-Hz the wrong bin wins about four times in ten, so about 7% of

@@ -441,8 +441,8 @@ Global registers (0x00000)
      - Same bits as ``IRQ_STATUS``
 
 An event that occurs in the same cycle as a write of one to its status bit
-leaves the bit set. ``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is
-not zero.
+leaves the bit set. ``irq_o`` is registered: it is high in the cycle after
+each cycle in which ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 
 Time base registers (0x00100)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -10,7 +10,7 @@ import sys
 import time
 from pathlib import Path
 
-from table import read_table, read_waivers
+from table import read_known, read_table, read_waivers
 
 ROOT = Path(__file__).resolve().parents[2]
 COPY_ITEMS = ["rtl", "dv", "sw", "syn", "Makefile"]
@@ -102,6 +102,7 @@ def main():
 
     rows = read_table()
     waived = read_waivers()
+    known = read_known()
     if args.unit:
         rows = [r for r in rows if r["unit"] in args.unit]
     if args.id:
@@ -142,6 +143,8 @@ def main():
             outcome = judge(work, row["test"], args.timeout, log_dir, f"m{row['id']}")
         if outcome == "survived" and row["id"] in waived:
             outcome = "waived"
+        elif row["id"] in known:
+            outcome = "known issue" if outcome in ("survived", "crashed") else f"{outcome} (listed)"
         print(f"mutants: {row['id']} {outcome} in {time.monotonic() - started:.0f} s", flush=True)
         shutil.rmtree(work, ignore_errors=True)
         return row, outcome
@@ -156,10 +159,14 @@ def main():
         print(f"{row['id']:>4} {row['unit']:9} {row['class']:8} {outcome:15} {row['file']}:{row['line']}")
         if outcome == "waived":
             print(f"{'':4} waived: {waived[row['id']]}")
+        if row["id"] in known:
+            print(f"{'':4} known issue: {known[row['id']]}")
     killed = sum(1 for _, outcome in results if outcome == "killed")
     waived_count = sum(1 for _, outcome in results if outcome == "waived")
-    bad = [(r, outcome) for r, outcome in results if outcome not in ("killed", "waived")]
-    print(f"mutants: {killed} killed, {waived_count} waived, {len(bad)} not killed")
+    known_count = sum(1 for _, outcome in results if outcome == "known issue")
+    bad = [(r, outcome) for r, outcome in results if outcome not in ("killed", "waived", "known issue")]
+    print(f"mutants: {killed} killed, {waived_count} waived, {known_count} listed as known issues, "
+          f"{len(bad)} not killed or listed wrongly")
     for row, outcome in bad:
         if outcome in ("no build", "line gone"):
             print(f"mutants: {row['id']} {outcome}, so its row leaves the table")

@@ -6,6 +6,7 @@ from pathlib import Path
 
 TABLE = Path(__file__).with_name("table.csv")
 WAIVERS = Path(__file__).with_name("waivers.csv")
+KNOWN = Path(__file__).with_name("known.csv")
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "seed"]
 NOTE = [
     "# Deliberate test bugs: every row is a one-line fault that dv/mutants/run.py applies to a copy of",
@@ -27,6 +28,11 @@ def read_table():
 
 def read_waivers():
     return {row["id"]: row["reason"] for row in _rows(WAIVERS)}
+
+
+def read_known():
+    """Survivors that are listed as known issues until their test exists."""
+    return {row["id"]: row["reason"] for row in _rows(KNOWN)}
 
 
 def write_table(rows):
