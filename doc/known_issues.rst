@@ -59,9 +59,16 @@ Features not built or not reachable
      - ``make coverage`` does not exist yet; line, branch and cover-point
        figures are not measured.
    * - Tracking engine mutants
-     - The tracking engine's share of the mutant table (8 rows) is not drawn,
-       because its own debug bench is not an independent check and its
-       top-level tests are not yet all in the CI suite.
+     - The tracking engine's share of the mutant table (8 rows) is not drawn
+       yet. Its catching tests are top-level tests, and each mutant would
+       rebuild the whole design (about 4 minutes), which the CI budget does
+       not hold with the other shares.
+   * - Mutant waiver
+     - Mutant 16 (acquisition drain settle wait skipped) is waived: it only
+       ends each drain 8 cycles earlier, and the specification fixes no
+       cycle count that a test could check. Mutants 5, 11 and 13 are proved
+       equivalent by eqy (``dv/mutants/eqy/run_eqy.py``), which is not part
+       of CI because the proof of mutant 11 takes about 8 minutes.
    * - Code SRAM APB stall
      - The 64-cycle bound on APB accesses to the code SRAM holds only while
        acquisition leaves some of its fourth cycles unused. With saturated
@@ -128,6 +135,22 @@ Tests not run, failing or weak
    * - Time base carry
      - No test runs 2\ :sup:`32` frames, so the carry between the upper words
        of the sample count is checked only by an assertion.
+   * - Acquisition at the top level
+     - ``acq_no_free_channel`` failed once on a test bug and was not run
+       again after its fix; ``acq_memcode_beside_96`` and the ``acq_cold``
+       scenario were not run to completion. BOC searches, multi-capture
+       dwells and the refinement are not exercised at the top level, and the
+       capture start frame is taken from the design because the
+       specification does not fix it.
+   * - Descriptor reset value
+     - ``regs_reset`` does not read the descriptor words before writing
+       them, so their zero reset value is not checked at the top level.
+   * - Interference coverage
+     - The jammer scenario checks notch section 0 on band 0 only, with
+       shortened lock windows; notch section 1 and band-1 interference are
+       not run at the top level.
+   * - Seeds
+     - Every long top-level test runs with one seed.
    * - Soft-reset tolerance
      - The soft-reset tests accept missing dump records in a window around
        the reset, because the specification does not fix which queued dumps

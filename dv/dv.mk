@@ -57,4 +57,4 @@ sim_model: $(SIM_DIR)/olt_sim_model
 # Tests too long for the CI budget, run on demand
 .PHONY: test_long
 test_long:
-	@python3 dv/run_tests.py --build $(BUILD) --suite suite_long.txt --seed $(SEED)
+	@python3 dv/run_tests.py --build $(BUILD) --suite suite_long.txt --seed $(SEED) --wall-limit 3600

@@ -10,7 +10,6 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SUITES = os.path.join(ROOT, "dv", "tests")
-WALL_LIMIT = 900
 
 
 def read_suite(path):
@@ -34,24 +33,33 @@ def command_for(test, seed, build):
     return ["make", "--no-print-directory", f"BUILD={build}", test["name"], f"SEED={seed}"]
 
 
-def run_one(test, seed, build, log_dir):
-    log_path = os.path.join(log_dir, f"{test['name']}_{seed}.log")
+def seed_text(seed):
+    return ",".join(str(s) for s in seed) if isinstance(seed, tuple) else str(seed)
+
+
+def run_one(test, seed, build, log_dir, wall_limit):
+    log_path = os.path.join(log_dir, f"{test['name']}_{seed_text(seed).replace(',', '_')}.log")
     begin = time.time()
-    command = command_for(test, seed, build)
-    if test["kind"] == "top" and not os.path.exists(command[0]):
-        with open(log_path, "w") as log:
-            log.write(f"{command[0]} does not exist\n")
-        return "cannot run", time.time() - begin, log_path
-    try:
-        with open(log_path, "w") as log:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=WALL_LIMIT)
-        status = "pass" if result.returncode == 0 else "fail"
-    except subprocess.TimeoutExpired:
-        status = "timeout"
-    except OSError as error:
-        with open(log_path, "a") as log:
-            log.write(f"run_tests: {error}\n")
-        status = "cannot run"
+    status = "pass"
+    with open(log_path, "w") as log:
+        for one in seed if isinstance(seed, tuple) else (seed,):
+            command = command_for(test, one, build)
+            if test["kind"] == "top" and not os.path.exists(command[0]):
+                log.write(f"{command[0]} does not exist\n")
+                return "cannot run", time.time() - begin, log_path
+            try:
+                log.flush()
+                result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                        timeout=wall_limit)
+                if result.returncode != 0:
+                    status = "fail"
+            except subprocess.TimeoutExpired:
+                status = "timeout"
+            except OSError as error:
+                log.write(f"run_tests: {error}\n")
+                status = "cannot run"
+            if status != "pass":
+                break
     return status, time.time() - begin, log_path
 
 
@@ -77,6 +85,7 @@ def main():
     parser.add_argument("--seed", type=int, default=None)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--suite", default="suite.txt", help="suite file in dv/tests")
+    parser.add_argument("--wall-limit", type=int, default=900, help="seconds allowed for one run")
     args = parser.parse_args()
     build = os.path.abspath(os.path.join(ROOT, args.build))
     log_dir = os.path.join(build, "sim", "logs")
@@ -95,7 +104,9 @@ def main():
         test["seeds"] = [args.seed if args.seed is not None else test["seeds"][0]]
         suite = [test]
 
-    jobs = [(test, seed) for test in suite for seed in test["seeds"]]
+    # Seeds of one make target share its build products, so they run in turn in one job
+    jobs = [(test, seed) for test in suite if test["kind"] == "top" for seed in test["seeds"]]
+    jobs += [(test, tuple(test["seeds"])) for test in suite if test["kind"] == "make"]
     if any(test["kind"] == "top" for test, _ in jobs):
         build_sim(build)
 
@@ -103,12 +114,12 @@ def main():
     results = []
     begin = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, test, seed, build, log_dir): (test, seed) for test, seed in jobs}
+        futures = {pool.submit(run_one, test, seed, build, log_dir, args.wall_limit): (test, seed) for test, seed in jobs}
         for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
             test, seed = futures[future]
             status, seconds, log_path = future.result()
             results.append((test, seed, status, seconds, log_path))
-            print(f"[{done}/{len(jobs)}] {test['name']} seed {seed}: {outcome(status, test['known'])} "
+            print(f"[{done}/{len(jobs)}] {test['name']} seed {seed_text(seed)}: {outcome(status, test['known'])} "
                   f"({seconds:.1f} s)", flush=True)
             if status != "pass" and not test["known"]:
                 with open(log_path) as log:
@@ -121,7 +132,7 @@ def main():
     print(f"\n{'test':<28} {'seed':>5} {'kind':<5} {'result':<24} {'time':>8}")
     failed = 0
     for test, seed, status, seconds, log_path in results:
-        print(f"{test['name']:<28} {seed:>5} {test['kind']:<5} {outcome(status, test['known']):<24} {seconds:>7.1f}s")
+        print(f"{test['name']:<28} {seed_text(seed):>5} {test['kind']:<5} {outcome(status, test['known']):<24} {seconds:>7.1f}s")
         if status != "pass" and not test["known"]:
             failed += 1
     passed = sum(1 for result in results if result[2] == "pass")

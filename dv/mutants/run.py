@@ -10,7 +10,7 @@ import sys
 import time
 from pathlib import Path
 
-from table import read_known, read_table, read_waivers
+from table import read_equivalent, read_known, read_table, read_waivers
 
 ROOT = Path(__file__).resolve().parents[2]
 COPY_ITEMS = ["rtl", "dv", "sw", "syn", "Makefile"]
@@ -103,6 +103,7 @@ def main():
     rows = read_table()
     waived = read_waivers()
     known = read_known()
+    equivalent = read_equivalent()
     if args.unit:
         rows = [r for r in rows if r["unit"] in args.unit]
     if args.id:
@@ -141,7 +142,9 @@ def main():
             outcome = "line gone"
         else:
             outcome = judge(work, row["test"], args.timeout, log_dir, f"m{row['id']}")
-        if outcome == "survived" and row["id"] in waived:
+        if outcome == "survived" and row["id"] in equivalent:
+            outcome = "equivalent"
+        elif outcome == "survived" and row["id"] in waived:
             outcome = "waived"
         elif row["id"] in known:
             outcome = "known issue" if outcome in ("survived", "crashed") else f"{outcome} (listed)"
@@ -161,10 +164,13 @@ def main():
             print(f"{'':4} waived: {waived[row['id']]}")
         if row["id"] in known:
             print(f"{'':4} known issue: {known[row['id']]}")
+        if outcome == "equivalent":
+            print(f"{'':4} proved equivalent by eqy: {equivalent[row['id']]}")
     killed = sum(1 for _, outcome in results if outcome == "killed")
     waived_count = sum(1 for _, outcome in results if outcome == "waived")
     known_count = sum(1 for _, outcome in results if outcome == "known issue")
-    bad = [(r, outcome) for r, outcome in results if outcome not in ("killed", "waived", "known issue")]
+    bad = [(r, outcome) for r, outcome in results
+           if outcome not in ("killed", "waived", "known issue", "equivalent")]
     print(f"mutants: {killed} killed, {waived_count} waived, {known_count} listed as known issues, "
           f"{len(bad)} not killed or listed wrongly")
     for row, outcome in bad:

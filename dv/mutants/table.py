@@ -7,6 +7,7 @@ from pathlib import Path
 TABLE = Path(__file__).with_name("table.csv")
 WAIVERS = Path(__file__).with_name("waivers.csv")
 KNOWN = Path(__file__).with_name("known.csv")
+EQUIVALENT = Path(__file__).with_name("equivalent.csv")
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "seed"]
 NOTE = [
     "# Deliberate test bugs: every row is a one-line fault that dv/mutants/run.py applies to a copy of",
@@ -28,6 +29,11 @@ def read_table():
 
 def read_waivers():
     return {row["id"]: row["reason"] for row in _rows(WAIVERS)}
+
+
+def read_equivalent():
+    """Mutants proved equivalent by eqy, with the reason the proof holds."""
+    return {row["id"]: row["proof"] for row in _rows(EQUIVALENT)}
 
 
 def read_known():

@@ -239,6 +239,14 @@ void Harness::model_frame_step(uint64_t count) {
 
   std::array<Sample, 2> samples;
   for (int band = 0; band < 2; band++) {
+    auto& writes = front_end_writes_[band];
+    while (!writes.empty() && writes.begin()->first <= count) {
+      auto [offset, value] = writes.begin()->second;
+      if (!front_end[band].write_reg(offset, value)) {
+        log.error("band %d front-end write 0x%x to 0x%02x taken by the design, refused by the model", band, value, offset);
+      }
+      writes.erase(writes.begin());
+    }
     samples[band] = front_end[band].process(frame.raw[band], frame.present[band], count);
   }
   bool epoch = epoch_on_ && count >= epoch_start_ && (count - epoch_start_) % epoch_period_ == 0;
@@ -288,10 +296,13 @@ void Harness::model_frame_step(uint64_t count) {
       record.header.valid[c] = entry.valid;
     }
   }
-  if (epoch) {
+  if (epoch && held_epochs.count(count)) {
+    epoch_sequence_++;
+    if (epoch_drops_ != 0xFFFFFFFFu) epoch_drops_++;
+  } else if (epoch) {
     record.header.count = count;
     record.header.sequence = epoch_sequence_++;
-    record.header.dropped = 0;
+    record.header.dropped = epoch_drops_;
     expected_meas.push_back(record);
     compare_meas();
   }
@@ -419,9 +430,19 @@ void Harness::restart_model() {
   time_on_ = false;
   epoch_on_ = false;
   epoch_sequence_ = 0;
+  epoch_drops_ = 0;
+  held_epochs.clear();
+  for (auto& writes : front_end_writes_) writes.clear();
   model_frame = 0;
   dump_ring.read_index = 0;
   meas_ring.read_index = 0;
+}
+
+void Harness::write_front_end(int band, uint32_t offset, uint32_t value) {
+  static olt_model::Block timing;
+  apb.write(0x300 + 0x100 * band + offset, value);
+  timing.set_frame0_cycle(frame0_cycle_);
+  front_end_writes_[band].emplace(timing.front_end_frame(apb.result().done_cycle), std::make_pair(offset, value));
 }
 
 void Harness::load_memory_code(int slot, const std::vector<uint8_t>& chips) {

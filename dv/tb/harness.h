@@ -6,6 +6,7 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <set>
 #include <vector>
 
 #include "apb_driver.h"
@@ -89,6 +90,8 @@ class Harness {
   uint64_t first_frame_at_or_after(uint64_t cycle, int slot) const;
   uint64_t current_frame() const;
   void set_epoch(uint64_t start, uint32_t period);
+  // Epoch frames whose decision finds the latch held by the test's stalled memory
+  std::set<uint64_t> held_epochs;
 
   // Rings
   RingConfig dump_ring;
@@ -97,6 +100,9 @@ class Harness {
   void drain_rings();
   uint64_t drain_interval = 4096;
   bool drain_paused = false;
+
+  // Front-end register write, mirrored into the model from the first frame it applies to
+  void write_front_end(int band, uint32_t offset, uint32_t value);
 
   // Code SRAM, written through the APB window and into the model
   void load_memory_code(int slot, const std::vector<uint8_t>& chips);
@@ -154,8 +160,10 @@ class Harness {
   uint64_t epoch_start_ = 0;
   uint64_t epoch_period_ = 40000000;
   uint32_t epoch_sequence_ = 0;
+  uint32_t epoch_drops_ = 0;
   uint64_t last_drain_ = 0;
   std::map<uint64_t, uint64_t> meas_last_response_;  // record index to cycle
+  std::array<std::multimap<uint64_t, std::pair<uint32_t, uint32_t>>, 2> front_end_writes_;
 
   void advance_model(uint64_t up_to_frame);
   void model_frame_step(uint64_t count);

@@ -1,10 +1,12 @@
 // Harness scenarios
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <random>
 
 #include "regmap.h"
+#include "scenario_acq.h"
 #include "tests.h"
 
 using olt_model::Descriptor;
@@ -122,9 +124,127 @@ void scenario_open_sky(Harness& harness, const RunOptions& options) {
   }
 }
 
-void scenario_unavailable(Harness& harness, const char* name, const char* reason) {
-  std::printf("olt_sim: scenario %s is not available: %s\n", name, reason);
-  harness.log.error("scenario %s cannot run", name);
+// Front-end registers used by the jammer scenario, offsets from the band base
+constexpr uint32_t kBlankCtrl = 0x10;
+constexpr uint32_t kBlankHoldoff = 0x14;
+constexpr uint32_t kBlankCount = 0x18;
+constexpr uint32_t kNotch0Ctrl = 0x20;
+constexpr uint32_t kNotch0Phase = 0x28;
+
+double notch_hz(uint32_t phase) {
+  int32_t signed_phase = int32_t(phase << 8) >> 8;
+  return signed_phase * 40e6 / 16777216.0;
+}
+
+void scenario_jammer(Harness& harness, const RunOptions& options) {
+  const int count = 4;
+  uint64_t frames = uint64_t(options.ms * kFramesPerMs);
+  harness.env.set_limit(12 * frames + 600000);
+
+  // Satellites, a CW at the given offset and pulses of the given duty on band 0
+  std::mt19937_64 rng(options.seed);
+  std::vector<int> sats;
+  for (int k = 0; k < count; k++) {
+    SatelliteConfig sat;
+    sat.id = 1 + k;
+    sat.cn0_dbhz = 46.0 + k;
+    sat.doppler_hz = -2500.0 + 1700.0 * k;
+    sat.code_phase_chips = std::uniform_real_distribution<double>(0.0, 1023.0)(rng);
+    sat.carrier_phase_cycles = std::uniform_real_distribution<double>(0.0, 1.0)(rng);
+    sats.push_back(harness.generator.add_satellite(sat));
+  }
+  olt_model::CwTone tone;
+  tone.offset_hz = options.cw_offset;
+  tone.power_db = 3.5;
+  harness.generator.add_cw(tone);
+  olt_model::PulseConfig pulse;
+  pulse.duty = options.pulse_duty;
+  harness.generator.add_pulse(pulse);
+  harness.log.info("CW at %.0f Hz, pulses with duty %.3f every %llu samples", tone.offset_hz, pulse.duty,
+                   (unsigned long long)pulse.period_samples);
+
+  // Notch 0 adapting, blanker above 12 input steps with a hold-off of 4 samples
+  bring_up(harness);
+  harness.enable_time_base();
+  harness.write_front_end(0, kNotch0Ctrl, 1u | 2u | 5u << 8);
+  harness.write_front_end(0, kBlankHoldoff, 4);
+  harness.write_front_end(0, kBlankCtrl, 1u | 768u << 16);
+  uint64_t enabled = harness.current_frame();
+
+  uint64_t start = harness.current_frame() + 2000;
+  uint64_t epoch = start + frames * 9 / 10;
+  harness.set_epoch(epoch, 400000);
+  for (int k = 0; k < count; k++) {
+    Descriptor desc = harness.generator.descriptor_for(sats[k], start);
+    desc.start.start_at_count = true;
+    desc.update.int_len = 1;
+    desc.update.spacing = 10;
+    desc.update.loop = default_loop_config();
+
+    // Short lock counts, so that lock can be reached and held within a few milliseconds
+    desc.update.loop.lock_count = 4;
+    desc.update.loop.cn0_window = 4;
+    harness.write_descriptor(k, desc);
+    if (!harness.go(k)) harness.log.error("channel %d: go refused", k);
+  }
+
+  // Watch the notch converge; readings from 48,000 samples after the enable on count towards the median
+  std::printf("\n%10s %14s\n", "frame", "notch 0 (Hz)");
+  std::vector<double> tracked;
+  while (harness.current_frame() < start + frames) {
+    harness.run_frames(std::min<uint64_t>(kFramesPerMs / 2, start + frames - harness.current_frame()));
+    double hz = notch_hz(harness.apb.read(0x300 + kNotch0Phase));
+    if (harness.current_frame() >= enabled + 48000) tracked.push_back(hz);
+    std::printf("%10llu %14.0f\n", (unsigned long long)harness.current_frame(), hz);
+  }
+  if (tracked.empty()) {
+    harness.log.error("no notch reading after convergence, run longer");
+    return;
+  }
+  std::sort(tracked.begin(), tracked.end());
+  double median = tracked[tracked.size() / 2];
+
+  // Freeze the notch phase and the blank counter, then compare both with the model
+  harness.write_front_end(0, kNotch0Ctrl, 1u | 5u << 8);
+  harness.write_front_end(0, kBlankCtrl, 768u << 16);
+  uint64_t frozen = harness.current_frame();
+  harness.settle_and_check();
+  uint32_t phase = harness.apb.read(0x300 + kNotch0Phase);
+  uint32_t blanked = harness.apb.read(0x300 + kBlankCount);
+  const olt_model::FrontEnd& model = harness.front_end[0];
+  expect_eq(harness, phase, model.read_reg(kNotch0Phase), "NOTCH0_PHASE");
+  expect_eq(harness, blanked, model.read_reg(kBlankCount), "BLANK_COUNT");
+  uint64_t pulse_samples = 0;
+  for (uint64_t n = enabled; n < frozen; n++) pulse_samples += harness.generator.pulse_active(0, n);
+  std::printf("notch 0 median %.0f Hz over %zu readings, frozen at %.0f Hz, for a CW at %.0f Hz\n", median,
+              tracked.size(), notch_hz(phase), options.cw_offset);
+  std::printf("%u samples blanked, %llu pulse samples\n", blanked, (unsigned long long)pulse_samples);
+  if (options.cw_offset != 0.0 && std::fabs(median - options.cw_offset) > 5000.0) {
+    harness.log.error("median notch frequency is %.0f Hz away from the CW, limit 5 kHz", median - options.cw_offset);
+  }
+  if (blanked < 0.9 * pulse_samples) harness.log.error("fewer samples blanked than 90 %% of the pulse samples");
+
+  // Channels on their signals at the epoch
+  const olt_model::MeasRecord* record = harness.matched_meas.empty() ? nullptr : &harness.matched_meas.front();
+  if (!record) harness.log.error("no measurement record matched");
+  std::printf("\n%4s %4s %11s %9s %5s\n", "ch", "prn", "code err", "carr err", "lock");
+  for (int k = 0; record && k < count; k++) {
+    const olt_model::MeasEntry& entry = record->entries[k];
+    auto truth = harness.generator.code_phase(sats[k], record->header.count);
+    double code_error = entry.chip + entry.code_frac / 4294967296.0 - (truth.chip + truth.fraction);
+    code_error -= 1023.0 * std::round(code_error / 1023.0);
+    double nco = entry.carr_cycles + (double(entry.carr_phase) - double(harness.shadow[k].start.start_phase)) / 4294967296.0;
+    double carrier_error = nco - (harness.generator.carrier_phase(sats[k], record->header.count) -
+                                  harness.generator.carrier_phase(sats[k], start));
+    carrier_error -= std::round(carrier_error);
+    int lock = entry.lock.phase * 4 + entry.lock.freq * 2 + entry.lock.code;
+    std::printf("%4d %4d %11.4f %9.3f %5d\n", k, harness.generator.satellite(sats[k]).id, code_error, carrier_error, lock);
+    if (!entry.valid || std::fabs(code_error) > 0.1 || std::fabs(carrier_error) > 0.1) {
+      harness.log.error("channel %d lost its signal under interference", k);
+    }
+    if (!entry.lock.phase || !entry.lock.code) harness.log.error("channel %d without phase and code lock", k);
+  }
+  if (harness.dump_matches < uint64_t(count) * uint64_t(options.ms - 1)) harness.log.error("too few dump records matched");
 }
 
 }  // namespace
@@ -132,14 +252,8 @@ void scenario_unavailable(Harness& harness, const char* name, const char* reason
 void register_scenarios(std::vector<TestCase>& scenarios) {
   scenarios.push_back({"open_sky", 20000000, scenario_open_sky,
                        "GPS C/A sky on band 0, one channel per satellite, report against truth"});
-  scenarios.push_back({"acq_cold", 1000,
-                       [](Harness& harness, const RunOptions&) {
-                         scenario_unavailable(harness, "acq_cold", "acquisition and hand-off are not in the harness yet");
-                       },
-                       "cold search and hand-off (not available)"});
-  scenarios.push_back({"jammer", 1000,
-                       [](Harness& harness, const RunOptions&) {
-                         scenario_unavailable(harness, "jammer", "the front end's notches and blanker are not in the harness yet");
-                       },
-                       "CW and pulsed interference (not available)"});
+  scenarios.push_back({"acq_cold", 80000000, scenario_acq_cold,
+                       "cold searches of GPS C/A PRNs with hand-off, report against truth"});
+  scenarios.push_back({"jammer", 20000000, scenario_jammer,
+                       "CW and pulsed interference on band 0 with notch 0 and the blanker, against the model"});
 }

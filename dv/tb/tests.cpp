@@ -6,6 +6,9 @@ void register_reg_tests(std::vector<TestCase>& tests);
 void register_track_tests(std::vector<TestCase>& tests);
 void register_reset_tests(std::vector<TestCase>& tests);
 void register_corner_tests(std::vector<TestCase>& tests);
+void register_frontend_tests(std::vector<TestCase>& tests);
+void register_time_tests(std::vector<TestCase>& tests);
+void register_acq_tests(std::vector<TestCase>& tests);
 void register_scenarios(std::vector<TestCase>& scenarios);
 
 const std::vector<TestCase>& all_tests() {
@@ -15,6 +18,9 @@ const std::vector<TestCase>& all_tests() {
     register_track_tests(tests);
     register_reset_tests(tests);
     register_corner_tests(tests);
+    register_frontend_tests(tests);
+    register_time_tests(tests);
+    register_acq_tests(tests);
   }
   return tests;
 }

@@ -42,6 +42,16 @@ const DescField kDescFields[] = {
     {0x58, 0xFFFFFFFF}, {0x5C, 0xFFFFFFFF}, {0x60, 0xFFFFFFFF},
 };
 
+const uint32_t kFrontEnd[2] = {0x300, 0x400};
+const uint32_t kFrontEndOffsets[] = {0x00, 0x04, 0x08, 0x10, 0x14, 0x18, 0x20, 0x24, 0x28, 0x2C, 0x30, 0x34,
+                                     0x38, 0x3C, 0x40, 0x50, 0x54, 0x60, 0x64, 0x68, 0x6C, 0x70, 0x74, 0x78, 0x7C};
+constexpr uint32_t kPpsStartLo = 0x120;
+constexpr uint32_t kPpsStartHi = 0x124;
+constexpr uint32_t kPpsPeriod = 0x128;
+constexpr uint32_t kPpsWidth = 0x12C;
+constexpr uint32_t kPpsCtrl = 0x130;
+constexpr uint32_t kTmStatus = 0x134;
+
 uint32_t legal_value(uint32_t offset, std::mt19937& rng) {
   uint32_t value = rng();
   switch (offset) {
@@ -87,9 +97,44 @@ void test_regs_reset(Harness& harness, const RunOptions& options) {
     expect_eq(harness, apb.read(kChPool + 4 * word), 0, "CH_POOL");
     expect_eq(harness, apb.read(kChLate + 4 * word), 0, "CH_LATE");
   }
-  for (int c : {0, 13, 47, 95}) {
-    expect_eq(harness, apb.read(desc(c, kChCtrl)), 0, "CH_CTRL");
-    for (const DescField& field : kDescFields) expect_eq(harness, apb.read(desc(c, field.offset)), 0, "descriptor word");
+  expect_eq(harness, apb.read(kSlipCount), 0, "SLIP_COUNT");
+  expect_eq(harness, apb.read(kEpochStartLo), 0, "EPOCH_START_LO");
+  expect_eq(harness, apb.read(kEpochStartHi), 0, "EPOCH_START_HI");
+  expect_eq(harness, apb.read(kLatencyMax), 0, "LATENCY_MAX");
+  expect_eq(harness, apb.read(kLoopDropCount), 0, "LOOP_DROP_COUNT");
+
+  // Channel control of every channel; the start and update groups are RAM and not reset
+  for (int c = 0; c < olt_model::kNumChannels; c++) {
+    char what[48];
+    std::snprintf(what, sizeof what, "channel %d CH_CTRL", c);
+    expect_eq(harness, apb.read(desc(c, kChCtrl)), 0, what);
+  }
+
+  // PPS and time mark
+  expect_eq(harness, apb.read(kPpsStartLo), 0, "PPS_START_LO");
+  expect_eq(harness, apb.read(kPpsStartHi), 0, "PPS_START_HI");
+  expect_eq(harness, apb.read(kPpsPeriod), 40000000, "PPS_PERIOD");
+  expect_eq(harness, apb.read(kPpsWidth), 480000, "PPS_WIDTH");
+  expect_eq(harness, apb.read(kPpsCtrl), 0, "PPS_CTRL");
+  expect_eq(harness, apb.read(kTmStatus), 0, "TM_STATUS");
+
+  // Front-end registers against a freshly reset model front end
+  for (int band = 0; band < 2; band++) {
+    olt_model::FrontEnd model_front_end(band);
+    for (uint32_t offset : kFrontEndOffsets) {
+      char what[48];
+      std::snprintf(what, sizeof what, "band %d front-end register 0x%02x", band, offset);
+      expect_eq(harness, apb.read(kFrontEnd[band] + offset), model_front_end.read_reg(offset), what);
+    }
+  }
+
+  // Acquisition registers reset to zero except ACQ_CFG.SHIFT
+  for (uint32_t addr = 0x500; addr <= 0x5C8; addr += 4) {
+    bool mapped = addr <= 0x560 || (addr >= 0x570 && addr <= 0x584) || (addr >= 0x590 && (addr & 0xF) != 0xC);
+    if (!mapped) continue;
+    char what[48];
+    std::snprintf(what, sizeof what, "acquisition register 0x%03x", addr);
+    expect_eq(harness, apb.read(addr), addr == 0x504 ? 3u << 4 : 0u, what);
   }
   expect_true(harness, !harness.env.pins.irq && !harness.env.pins.pps, "irq_o and pps_o low after reset");
 
@@ -167,12 +212,13 @@ void test_regs_refused(Harness& harness, const RunOptions& options) {
 
   // A write with any strobe low
   harness.log.info("partial strobes");
+  apb.write(desc(3, 0x2C), 0x13579BDF);
   for (uint8_t strb : {0x0, 0x7, 0xE, 0x1}) {
     apb.write_refused(kIrqEnable, 0xFFFFFFFF, strb);
     apb.write_refused(desc(3, 0x2C), 0xFFFFFFFF, strb);
   }
   expect_eq(harness, apb.read(kIrqEnable), 0, "IRQ_ENABLE after partial strobes");
-  expect_eq(harness, apb.read(desc(3, 0x2C)), 0, "START_FRAC after partial strobes");
+  expect_eq(harness, apb.read(desc(3, 0x2C)), 0x13579BDF, "START_FRAC after partial strobes");
 
   // Epoch period range and the enable lock
   harness.log.info("epoch registers");
@@ -229,13 +275,19 @@ void test_regs_refused(Harness& harness, const RunOptions& options) {
 
   // Pooled channels refuse descriptor writes
   harness.log.info("pooled channels");
+  uint32_t pooled_upd = (5u << 8) | (9u << 16);
+  apb.write(desc(9, 0x2C), 0x2468ACE0);
+  apb.write(desc(9, kUpdCtrl), pooled_upd);
   apb.write(kChPool, 1u << 9);
   apb.write_refused(desc(9, 0x2C), 0x55);
   apb.write_refused(desc(9, kUpdCtrl), good);
   apb.write_refused(desc(9, kChCtrl), kGo);
   apb.write(desc(10, 0x2C), 0x66);
   apb.write(kChPool, 0);
-  expect_eq(harness, apb.read(desc(9, 0x2C)), 0, "pooled channel START_FRAC");
+  expect_eq(harness, apb.read(desc(9, 0x2C)), 0x2468ACE0, "pooled channel START_FRAC");
+  expect_eq(harness, apb.read(desc(9, kUpdCtrl)), pooled_upd, "pooled channel UPD_CTRL");
+  expect_eq(harness, apb.read(desc(9, kChCtrl)), 0, "pooled channel CH_CTRL after refused go");
+  expect_eq(harness, apb.read(desc(10, 0x2C)), 0x66, "START_FRAC of the channel next to the pooled one");
   expect_eq(harness, apb.read(kChActive), 0, "CH_ACTIVE after pooled go");
   apb.write(desc(9, 0x2C), 0x55);
   expect_eq(harness, apb.read(desc(9, 0x2C)), 0x55, "START_FRAC after the pool bit cleared");

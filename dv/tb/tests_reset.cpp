@@ -13,6 +13,7 @@ using olt_model::SatelliteConfig;
 namespace {
 
 constexpr uint64_t kFramesPerMs = 40000;
+constexpr uint32_t kPpsPeriod = 0x128;
 
 // Start channels 0 to count-1 on C/A satellites, with staggered code phases
 void start_traffic(Harness& harness, int count, uint64_t seed) {
@@ -51,6 +52,9 @@ void expect_quiet_outputs(Harness& harness, const char* when) {
 
 void test_reset_hard(Harness& harness, const RunOptions& options) {
   bring_up(harness);
+  harness.apb.write(kPpsPeriod, 1234);
+  harness.apb.write(kChPool + 8, 1u << 31);
+  harness.apb.write(kEpochStartLo, 0x5000);
   harness.enable_time_base();
   start_traffic(harness, 12, options.seed);
   harness.run_frames(1200);
@@ -80,7 +84,28 @@ void test_reset_hard(Harness& harness, const RunOptions& options) {
   expect_eq(harness, harness.apb.read(kChActive), 0, "CH_ACTIVE after reset");
   expect_eq(harness, harness.apb.read(kDumpRing + kRingWrIdx), 0, "dump WR_IDX after reset");
   expect_eq(harness, harness.apb.read(kIrqStatus), 0, "IRQ_STATUS after reset");
-  expect_eq(harness, harness.apb.read(desc(3, 0x2C)), 0, "descriptor after reset");
+  expect_eq(harness, harness.apb.read(kIrqEnable), 0, "IRQ_ENABLE after reset");
+  expect_eq(harness, harness.apb.read(kSoftReset), 0, "SOFT_RESET after reset");
+  expect_eq(harness, harness.apb.read(kEpochStartLo), 0, "EPOCH_START_LO after reset");
+  expect_eq(harness, harness.apb.read(kPpsPeriod), 40000000, "PPS_PERIOD after reset");
+  expect_eq(harness, harness.apb.read(kLoopDropCount), 0, "LOOP_DROP_COUNT after reset");
+  for (int word = 0; word < 3; word++) {
+    expect_eq(harness, harness.apb.read(kChActive + 4 * word), 0, "CH_ACTIVE after reset");
+    expect_eq(harness, harness.apb.read(kChPool + 4 * word), 0, "CH_POOL after reset");
+    expect_eq(harness, harness.apb.read(kChLate + 4 * word), 0, "CH_LATE after reset");
+  }
+  for (uint32_t ring : {kDumpRing, kMeasRing}) {
+    expect_eq(harness, harness.apb.read(ring + kRingWrIdx), 0, "ring WR_IDX after reset");
+    expect_eq(harness, harness.apb.read(ring + kRingRdIdx), 0, "ring RD_IDX after reset");
+    expect_eq(harness, harness.apb.read(ring + kRingCtrl) & 1, 0, "ring ENABLE after reset");
+    expect_eq(harness, harness.apb.read(ring + kRingStatus), 0, "ring STATUS after reset");
+    expect_eq(harness, harness.apb.read(ring + kRingDropCount), 0, "ring DROP_COUNT after reset");
+  }
+  for (int c = 0; c < 12; c++) expect_eq(harness, harness.apb.read(desc(c, kChCtrl)), 0, "CH_CTRL after reset");
+
+  // Descriptor RAM is not reset; it must still take a write after the reset
+  harness.apb.write(desc(3, 0x2C), 0x0BADF00D);
+  expect_eq(harness, harness.apb.read(desc(3, 0x2C)), 0x0BADF00D, "descriptor written after reset");
 
   // Track again from scratch against a fresh model
   harness.log.info("restart after the hard reset");

@@ -158,10 +158,57 @@ void test_top_meas_latency(Harness& harness, const RunOptions& options) {
 
 }  // namespace
 
+// Epochs at 100 Hz while the memory holds the first record past the second epoch
+void test_top_meas_hold(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  harness.enable_time_base();
+  uint64_t start = harness.current_frame() + 600;
+  for (int c = 0; c < 2; c++) {
+    int sat = add_ca(harness, 3 + 7 * c, -1500.0 + 2100.0 * c, 46.0, rng);
+    harness.write_descriptor(c, track_descriptor(harness, sat, start, 1, 4));
+    expect_true(harness, harness.go(c), "go refused");
+  }
+  const uint64_t period = 400000;
+  uint64_t first = start + 3000;
+  harness.set_epoch(first, period);
+  harness.held_epochs.insert(first + period);
+  harness.apb.write(kIrqStatus, kIrqAll);
+
+  // Stall every write address from just before the first epoch to just after the second
+  harness.run_frames(first - 200 - harness.current_frame());
+  harness.log.info("memory stalled from frame %llu", (unsigned long long)harness.current_frame());
+  harness.axi.aw_ready_percent = 0;
+  harness.run_frames(first + period - 100 - harness.current_frame());
+  expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqEpochDrop, 0, "EPOCH_DROP before the second epoch");
+  harness.run_frames(first + period + 200 - harness.current_frame());
+  expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqEpochDrop, kIrqEpochDrop, "EPOCH_DROP after the second epoch");
+  harness.drain_rings();
+  if (harness.meas_matches + harness.received_meas.size() != 0) {
+    harness.log.error("a measurement record reached memory while every write address was stalled");
+  }
+  harness.log.info("memory released at frame %llu", (unsigned long long)harness.current_frame());
+  harness.axi.aw_ready_percent = 100;
+
+  // Third epoch is taken again, with the drop counted in its header
+  harness.apb.write(kIrqStatus, kIrqEpochDrop);
+  harness.run_frames(first + 2 * period + 2000 - harness.current_frame());
+  harness.settle_and_check();
+  expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqEpochDrop, 0, "EPOCH_DROP after the third epoch");
+  expect_eq(harness, harness.meas_matches, 2, "measurement records matched");
+  for (const olt_model::MeasRecord& record : harness.matched_meas) {
+    std::printf("epoch %llu: sequence %u, dropped %u\n", (unsigned long long)record.header.count,
+                record.header.sequence, record.header.dropped);
+  }
+  if (harness.dump_matches < 2 * 18) harness.log.error("only %llu dump records matched", (unsigned long long)harness.dump_matches);
+}
+
 void register_track_tests(std::vector<TestCase>& tests) {
   tests.push_back({"top_track", 4000000, test_top_track,
                    "one channel end to end, dumps and measurements against the model"});
   tests.push_back({"top_all96", 2500000, test_top_all96, "all 96 channels dump in one sample, latency to the merge"});
   tests.push_back({"top_meas_latency", 2500000, test_top_meas_latency,
                    "measurement record in memory within 4,800 cycles of the epoch"});
+  tests.push_back({"top_meas_hold", 11000000, test_top_meas_hold,
+                   "epochs at 100 Hz with the latch held by a stalled memory, dropped epoch counted"});
 }

@@ -84,12 +84,17 @@ def glonass_code():
 
 
 def make_signal(path, n_samples, chips, chip_rate, code_phase, doppler, cn0_dbhz, seed,
-                sigma=1.7, carrier_hz=L1_HZ, boc=False):
-    """Write 3-bit I/Q samples (int8 pairs) of one code at a set C/N0."""
+                sigma=1.7, carrier_hz=L1_HZ, boc=False, extra=()):
+    """Write 3-bit I/Q samples (int8 pairs) of one code at a set C/N0.
+
+    extra lists further (doppler, cn0_dbhz) copies of the code that start at the same code phase.
+    """
     rng = np.random.default_rng(seed)
     amplitude = np.sqrt(10 ** (cn0_dbhz / 10) * 2 * sigma ** 2 / FS)
     rate = chip_rate * (1 + doppler / carrier_hz) / FS
     phase0 = rng.uniform(0, 2 * np.pi)
+    others = [(d, np.sqrt(10 ** (c / 10) * 2 * sigma ** 2 / FS), chip_rate * (1 + d / carrier_hz) / FS,
+               rng.uniform(0, 2 * np.pi)) for d, c in extra]
     length = len(chips)
     values = 1 - 2 * chips.astype(np.float64)
     out = np.empty(2 * n_samples, dtype=np.int8)
@@ -102,6 +107,12 @@ def make_signal(path, n_samples, chips, chip_rate, code_phase, doppler, cn0_dbhz
         x = amplitude * values[index] * carrier
         if boc:
             x = x * (1 - 2 * (np.floor(2 * phase).astype(np.int64) & 1))
+
+        # Add the further copies
+        for other_doppler, other_amplitude, other_rate, other_phase in others:
+            other_index = np.floor(code_phase + n * other_rate).astype(np.int64) % length
+            x = x + other_amplitude * values[other_index] * np.exp(
+                1j * (2 * np.pi * other_doppler * n / FS + other_phase))
         x = x + sigma * (rng.standard_normal(len(n)) + 1j * rng.standard_normal(len(n)))
         out[2 * start:2 * start + 2 * len(n):2] = np.clip(np.round(x.real), -3, 3)
         out[2 * start + 1:2 * start + 2 * len(n):2] = np.clip(np.round(x.imag), -3, 3)

@@ -120,6 +120,10 @@ def peaks_from(regs):
     return peaks
 
 
+class MissingCapture(Exception):
+    pass
+
+
 class Checker:
     def __init__(self, name):
         self.name = name
@@ -144,6 +148,8 @@ def expected_search(search, capture, captures):
 
     def snap(index):
         if index not in cache:
+            if index >= len(captures):
+                raise MissingCapture(index)
             count, frac = captures[index]
             capture.check_alignment(captures[0], captures[index])
             cache[index] = capture.snapshot(count, frac, cap_len)
@@ -201,7 +207,12 @@ def expected_search(search, capture, captures):
 
 
 def check_search(chk, search, capture, regs, captures, handoff, lead, pool_channel):
-    peaks, floor, (cap_count, cap_frac), used = expected_search(search, capture, captures)
+    # Fail rather than stop when the bench took fewer captures than the model reads
+    try:
+        peaks, floor, (cap_count, cap_frac), used = expected_search(search, capture, captures)
+    except MissingCapture as missing:
+        chk.check(False, f"capture {missing.args[0]} needed by the model, {len(captures)} taken")
+        return None
     got = peaks_from(regs)
     chk.check(len(captures) == used, f"captures taken {len(captures)}, expected {used}")
     for k in range(4):
@@ -364,6 +375,36 @@ def test_boc(binary, workdir):
     return chk.failures
 
 
+def test_far_bins(binary, workdir):
+    """Two copies of one code 64 bins apart at the same phase keep both peaks."""
+    chk = Checker("far_bins")
+    lfsr, chips = model.glonass_code()
+    search = Search("far_bins", workdir, 511, lfsr, chips, 0.511e6, 81, 1, 2, ho_en=False)
+    code_phase, near_freq, far_freq = 77.4, -64, 64
+    path = os.path.join(workdir, "far_bins.bin")
+    n = samples_needed(search, 1)
+    print(f"[{search.name}] generating {n} samples", flush=True)
+    model.make_signal(path, n, chips, 0.511e6, code_phase, near_freq * SNAP_STEP_HZ / 2, 48.0, 15,
+                      extra=[(far_freq * SNAP_STEP_HZ / 2, 45.0)])
+    lines = search.writes() + ["start", "wait_done"] + [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 5_000_000)
+    chk.check(rc == 0, f"bench exit {rc}")
+    if rc != 0:
+        print(log[-2000:])
+        return chk.failures
+    regs, captures, handoff, done, lead = parse(log)
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    peaks = check_search(chk, search, capture, regs, captures, handoff, lead, -1)
+
+    # Check that the model list holds both copies, or the case proves nothing
+    if peaks is not None:
+        bins = {(f + search.num_bins - 1) // 2 for f in (near_freq, far_freq)}
+        listed = {p["bin"] for p in peaks}
+        chk.check(bins <= listed, f"model peak list holds bins {sorted(bins)} ({sorted(listed)})")
+    os.remove(path)
+    return chk.failures
+
+
 def test_refused(binary, workdir):
     """A 2 ms coherent length on a 10.23 Mcps code is refused."""
     chk = Checker("refused")
@@ -434,7 +475,7 @@ def main():
 
     if args.mode == "test":
         tests = dict(refused=test_refused, code_511=test_511, soft_reset=test_srst,
-                     boc=test_boc, dwell_3ms_x4=test_multi)
+                     boc=test_boc, dwell_3ms_x4=test_multi, far_bins=test_far_bins)
         failures = 0
         for name, func in tests.items():
             if args.only and name != args.only:

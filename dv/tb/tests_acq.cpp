@@ -1,0 +1,329 @@
+// Acquisition and hand-off tests
+
+#include <cmath>
+#include <cstdio>
+
+#include "regmap.h"
+#include "scenario_acq.h"
+#include "tests.h"
+
+using namespace regmap;
+using namespace olt_model;
+
+namespace {
+
+constexpr uint64_t kFramesPerMs = 40000;
+constexpr int kShortLength = 511;
+constexpr double kShortRate = 10.23e6;
+constexpr uint32_t kAcqStatus = 0x570;
+constexpr uint32_t kStatusBusy = 1u << 0;
+constexpr uint32_t kStatusError = 1u << 2;
+constexpr uint32_t kStatusRefused = 1u << 3;
+constexpr uint32_t kStatusHoDone = 1u << 5;
+constexpr uint32_t kStatusHoOk = 1u << 6;
+constexpr uint32_t kIrqAcqDone = 1u << 7;
+constexpr uint32_t kIrqHandoffFail = 1u << 8;
+
+// A 511-chip memory code at 10.23 Mcps on band 0, so that one capture takes 1 ms
+int add_short_code(Harness& harness, uint64_t seed, double doppler, double cn0, double phase) {
+  SatelliteConfig sat;
+  sat.id = int(seed);
+  sat.band = 0;
+  sat.kind = CodeKind::kMemory;
+  sat.code_len = kShortLength;
+  sat.chip_rate = kShortRate;
+  sat.memory_seed = seed;
+  sat.cn0_dbhz = cn0;
+  sat.doppler_hz = doppler;
+  sat.code_phase_chips = phase;
+  sat.carrier_phase_cycles = 0.3;
+  return harness.generator.add_satellite(sat);
+}
+
+// Three bins of 1 kHz around zero, 0.5 ms coherent and two sums
+AcqSearch short_search(int slot) {
+  AcqSearch search;
+  AcqConfig& config = search.config;
+  config.code_memory = true;
+  config.mem_slot = uint8_t(slot);
+  config.code_len = kShortLength;
+  config.shift = 1;
+  config.resample_rate = rate_word(2.0 * kShortRate / kSampleRate);
+  config.num_bins = 3;
+  config.coh_len = 10;
+  config.ncoh = 2;
+  config.thresh = 2 << 4;
+  config.excl = 2;
+  search.chip_rate = kShortRate;
+  search.bin_hz = 1000.0;
+  search.update.int_len = 20;
+  search.update.spacing = 2;
+  search.update.loop = default_loop_config();
+  search.update.loop.aid_ratio = 27230;
+  return search;
+}
+
+void require_dumps(Harness& harness, int c, size_t count) {
+  if (harness.matched_dumps[c].size() < count) {
+    harness.log.error("channel %d: %zu dump records matched, expected at least %zu", c, harness.matched_dumps[c].size(),
+                      count);
+  }
+}
+
+// Truth code error of a descriptor's start phase, in chips
+double start_error(Harness& harness, int sat, const Descriptor& desc) {
+  auto truth = harness.generator.code_phase(sat, desc.start.start_count);
+  double error = desc.start.start_chip + desc.start.start_frac / 4294967296.0 - (truth.chip + truth.fraction);
+  return error - kShortLength * std::round(error / kShortLength);
+}
+
+void run_until_frame(Harness& harness, uint64_t frame) {
+  while (harness.current_frame() < frame) harness.run_frames(std::min<uint64_t>(1000, frame - harness.current_frame()));
+}
+
+// Snapshot phase in the code's last chip, so the propagated phase wraps past L at once
+void test_handoff_wrap(Harness& harness, const RunOptions& options) {
+  int sat = add_short_code(harness, 21, 400.0, 48.0, kShortLength - 0.55);
+  bring_up(harness);
+  harness.load_memory_code(3, harness.generator.primary_code(sat));
+  AcqSearch search = short_search(3);
+  search.config.handoff = true;
+  AcqBench bench(harness, search);
+  bench.write_capture_config();
+  harness.enable_time_base();
+  harness.apb.write(kChPool, 1u << 17);
+
+  bench.start(search);
+  AcqOutcome outcome = bench.wait(1500000);
+  bench.check(outcome);
+  expect_eq(harness, outcome.channel, 17, "HO_CHANNEL");
+  if (outcome.channel != 17 || !outcome.model_valid) return;
+
+  // The corner: snapshot phase within the last chip, start chip wrapped below it
+  uint32_t p = outcome.model.peaks[0].p;
+  uint32_t snapshot_half = (2 * kShortLength - p) % (2 * kShortLength);
+  const Descriptor& desc = outcome.descriptor;
+  harness.log.info("snapshot phase %u half-chips, start chip %u", snapshot_half, desc.start.start_chip);
+  expect_true(harness, snapshot_half >= 2 * kShortLength - 2, "snapshot phase not in the last chip of the code");
+  double error = start_error(harness, sat, desc);
+  std::printf("start phase error against truth: %+.3f chips\n", error);
+  expect_true(harness, std::fabs(error) < 0.5, "hand-off start phase more than half a chip from truth");
+
+  // First dumps against the model, prompt above the outer taps
+  run_until_frame(harness, desc.start.start_count + 3 * kFramesPerMs + 500);
+  harness.settle_and_check();
+  require_dumps(harness, 17, 2);
+  for (size_t k = 0; k < harness.matched_dumps[17].size() && k < 3; k++) {
+    const DumpRecord& dump = harness.matched_dumps[17][k];
+    auto power = [&](int tap) { return std::hypot(double(dump.corr[tap][0]), double(dump.corr[tap][1])); };
+    std::printf("dump %zu: very early %.0f, prompt %.0f, very late %.0f\n", k, power(0), power(2), power(4));
+    expect_true(harness, power(2) > 2.0 * power(0) && power(2) > 2.0 * power(4), "prompt not on the peak");
+  }
+}
+
+// Hand-off with spacings 1, 20 and 40 into pool channels 5, 6 and 7
+void test_handoff_spacing(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  const int spacings[3] = {1, 20, 40};
+  const double dopplers[3] = {-700.0, 300.0, 900.0};
+  int sats[3];
+  for (int k = 0; k < 3; k++) {
+    sats[k] = add_short_code(harness, 31 + k, dopplers[k], 48.0, double(rng() % 511000) / 1000.0);
+  }
+  bring_up(harness);
+  for (int k = 0; k < 3; k++) harness.load_memory_code(k, harness.generator.primary_code(sats[k]));
+  AcqBench bench(harness, short_search(0));
+  bench.write_capture_config();
+  harness.enable_time_base();
+  harness.apb.write(kChPool, 0x7u << 5);
+
+  // The carrier loop runs in hardware; the code rate is held, because spacing 40 puts the
+  // early and late taps 10 chips out, where the DLL has nothing to track
+  uint64_t last_start = 0;
+  for (int k = 0; k < 3; k++) {
+    AcqSearch search = short_search(k);
+    search.config.handoff = true;
+    search.update.spacing = uint8_t(spacings[k]);
+    search.update.code_mode = true;
+    bench.start(search);
+    AcqOutcome outcome = bench.wait(1500000);
+    bench.check(outcome);
+    expect_eq(harness, outcome.channel, 5 + k, "HO_CHANNEL");
+    if (outcome.channel < 0) continue;
+    last_start = outcome.descriptor.start.start_count;
+    double error = start_error(harness, sats[k], outcome.descriptor);
+    harness.log.info("spacing %d: channel %d, start error %+.3f chips", spacings[k], outcome.channel, error);
+    expect_true(harness, std::fabs(error) < 0.5, "hand-off start phase more than half a chip from truth");
+  }
+
+  // Track to an epoch and measure against truth
+  uint64_t epoch = std::max(last_start, harness.current_frame()) + 3 * kFramesPerMs;
+  harness.set_epoch(epoch, 400000);
+  run_until_frame(harness, epoch + 2000);
+  harness.settle_and_check();
+  expect_eq(harness, harness.meas_matches, 1, "measurement records matched");
+  for (int k = 0; k < 3; k++) {
+    int c = 5 + k;
+    require_dumps(harness, c, 3);
+    if (harness.matched_meas.empty()) continue;
+    const MeasRecord& record = harness.matched_meas.front();
+    const MeasEntry& entry = record.entries[c];
+    auto truth = harness.generator.code_phase(sats[k], record.header.count);
+    double error = entry.chip + entry.code_frac / 4294967296.0 - (truth.chip + truth.fraction);
+    error -= kShortLength * std::round(error / kShortLength);
+    std::printf("spacing %2d, channel %d: code error at the epoch %+.4f chips, lock %d%d%d\n", spacings[k], c, error,
+                entry.lock.phase, entry.lock.freq, entry.lock.code);
+    expect_true(harness, entry.valid && std::fabs(error) < 0.5, "channel off the signal at the epoch");
+  }
+}
+
+// The only pooled channel is busy tracking, so the hand-off fails and the result stays
+void test_no_free_channel(Harness& harness, const RunOptions& options) {
+  int sat = add_short_code(harness, 41, -300.0, 48.0, 123.4);
+  bring_up(harness);
+  harness.load_memory_code(4, harness.generator.primary_code(sat));
+  AcqSearch search = short_search(4);
+  search.config.handoff = true;
+  AcqBench bench(harness, search);
+  bench.write_capture_config();
+  harness.enable_time_base();
+
+  // Channel 9 tracks, then joins the pool
+  uint64_t start = harness.current_frame() + 600;
+  Descriptor desc = harness.generator.descriptor_for(sat, start, 4);
+  desc.update.int_len = 20;
+  desc.update.spacing = 2;
+  desc.update.loop = search.update.loop;
+  harness.write_descriptor(9, desc);
+  expect_true(harness, harness.go(9), "go refused");
+  harness.apb.write(kChPool, 1u << 9);
+
+  bench.start(search);
+  AcqOutcome outcome = bench.wait(1500000);
+  uint32_t irq = harness.apb.read(kIrqStatus);
+  bench.check(outcome);
+  expect_true(harness, outcome.model_valid && outcome.model.detect, "model search did not detect the signal");
+  expect_eq(harness, outcome.status & (kStatusHoDone | kStatusHoOk), kStatusHoDone, "STATUS HO_DONE and HO_OK");
+  expect_true(harness, irq & kIrqHandoffFail, "IRQ_STATUS.HANDOFF_FAIL not set");
+  expect_true(harness, irq & kIrqAcqDone, "IRQ_STATUS.ACQ_DONE not set");
+  expect_true(harness, harness.env.pins.irq, "irq_o low with HANDOFF_FAIL enabled");
+  harness.apb.write(kIrqStatus, kIrqHandoffFail);
+  expect_eq(harness, harness.apb.read(kChPool), 1u << 9, "CH_POOL after the failed hand-off");
+  expect_eq(harness, harness.apb.read(kChActive), 1u << 9, "CH_ACTIVE after the failed hand-off");
+
+  // Result registers are kept: a second check reads the same values
+  AcqOutcome again = outcome;
+  again.status = harness.apb.read(kAcqStatus);
+  expect_eq(harness, again.status, outcome.status, "ACQ_STATUS read again");
+  harness.apb.write(kIrqStatus, kIrqAcqDone);
+  harness.run_frames(kFramesPerMs + 2000);
+  harness.settle_and_check();
+  require_dumps(harness, 9, 2);
+}
+
+// A memory-code search beside 96 memory-code channels sharing the code SRAM
+void test_memcode_beside_96(Harness& harness, const RunOptions& options) {
+  std::vector<int> sats;
+  for (int slot = 0; slot < 47; slot++) {
+    SatelliteConfig sat;
+    sat.id = 100 + slot;
+    sat.band = 1;
+    sat.kind = CodeKind::kMemory;
+    sat.code_len = 10230;
+    sat.chip_rate = 10.23e6;
+    sat.memory_seed = 100 + slot;
+    sat.cn0_dbhz = 45.0;
+    sat.code_phase_chips = 10.0 * slot;
+    sats.push_back(harness.generator.add_satellite(sat));
+  }
+  int target = add_short_code(harness, 51, 250.0, 48.0, 300.7);
+  bring_up(harness);
+  for (int slot = 0; slot < 47; slot++) harness.load_memory_code(slot, harness.generator.primary_code(sats[slot]));
+  harness.load_memory_code(47, harness.generator.primary_code(target));
+  AcqSearch search = short_search(47);
+  AcqBench bench(harness, search);
+  bench.write_capture_config();
+  harness.enable_time_base();
+
+  // Every channel enters a new code word on the same frame
+  uint64_t start = harness.current_frame() + 1000;
+  for (int c = 0; c < 96; c++) {
+    Descriptor desc = harness.generator.descriptor_for(sats[c % 47], start, c % 47);
+    desc.start.start_chip = 31;
+    desc.start.start_frac = 0xF000'0000u;
+    desc.update.int_len = 1;
+    desc.update.spacing = uint8_t(1 + c % 40);
+    desc.update.code_mode = true;
+    desc.update.loop = default_loop_config();
+    harness.write_descriptor(c, desc);
+    expect_true(harness, harness.go(c), "go refused");
+  }
+  harness.log.info("96 memory-code channels start at %llu", (unsigned long long)start);
+
+  bench.start(search);
+  AcqOutcome outcome = bench.wait(1500000);
+  bench.check(outcome);
+  expect_true(harness, outcome.model_valid && outcome.model.detect, "model search did not detect the signal");
+  run_until_frame(harness, std::max(harness.current_frame(), start + 2 * kFramesPerMs) + 300);
+  harness.settle_and_check();
+  for (int c = 0; c < 96; c++) require_dumps(harness, c, 2);
+}
+
+// CMD.START while busy is ignored with ERROR, register writes are refused
+void test_busy(Harness& harness, const RunOptions& options) {
+  int sat = add_short_code(harness, 61, 0.0, 48.0, 77.7);
+  bring_up(harness);
+  harness.load_memory_code(5, harness.generator.primary_code(sat));
+  AcqSearch search = short_search(5);
+  AcqBench bench(harness, search);
+  bench.write_capture_config();
+  harness.enable_time_base();
+
+  // A refused configuration first; L stays, because the resampler's half-chip index wraps at 2L
+  AcqSearch refused = search;
+  refused.config.num_bins = 0;
+  bench.start(refused);
+  AcqOutcome first = bench.wait(20000);
+  bench.check(first);
+  expect_eq(harness, first.status & (kStatusRefused | kStatusBusy), kStatusRefused, "STATUS after a refused start");
+  expect_true(harness, harness.apb.read(kIrqStatus) & kIrqAcqDone, "ACQ_DONE after a refused start");
+  harness.apb.write(kIrqStatus, kIrqAcqDone);
+
+  // Start, then command and write while busy
+  bench.start(search);
+  harness.run_frames(100);
+  uint32_t dwell = harness.apb.read(0x52C);
+  expect_true(harness, harness.apb.read(kAcqStatus) & kStatusBusy, "BUSY after CMD.START");
+  ApbResult again = harness.apb.transfer(true, 0x500, 1);
+  expect_true(harness, !again.slverr, "CMD.START while busy got PSLVERR");
+  uint32_t status = harness.apb.read(kAcqStatus);
+  harness.log.info("status after the second command: 0x%04x", status);
+  expect_eq(harness, status & (kStatusBusy | kStatusError | kStatusRefused), kStatusBusy | kStatusError,
+            "BUSY and ERROR after CMD.START while busy");
+  harness.apb.write_refused(0x52C, 0x00010101);
+  expect_eq(harness, harness.apb.read(0x52C), dwell, "ACQ_DWELL after a refused write");
+
+  // The search in progress is not disturbed
+  AcqOutcome outcome = bench.wait(1500000);
+  bench.check(outcome);
+  expect_true(harness, outcome.status & kStatusError, "ERROR cleared before the next start");
+  expect_true(harness, harness.apb.read(0x584) > 0, "SEARCH_CYCLES zero");
+
+  // An accepted start clears ERROR
+  bench.start(search);
+  status = harness.apb.read(kAcqStatus);
+  expect_eq(harness, status & (kStatusBusy | kStatusError | 2), kStatusBusy, "BUSY alone after an accepted start");
+}
+
+}  // namespace
+
+void register_acq_tests(std::vector<TestCase>& tests) {
+  tests.push_back({"acq_handoff_wrap", 3000000, test_handoff_wrap,
+                   "hand-off whose code phase wraps between snapshot and start, first dumps against the model"});
+  tests.push_back({"acq_handoff_spacing", 5000000, test_handoff_spacing, "hand-off at spacings 1, 20 and 40"});
+  tests.push_back({"acq_no_free_channel", 3000000, test_no_free_channel,
+                   "hand-off with no idle pooled channel: failure status and interrupt, result kept"});
+  tests.push_back({"acq_memcode_beside_96", 4000000, test_memcode_beside_96,
+                   "memory-code search beside 96 memory-code channels, result against the model"});
+  tests.push_back({"acq_busy", 2500000, test_busy, "refused start, CMD.START while busy ignored with ERROR"});
+}
