@@ -209,6 +209,7 @@ they are drawn and run. You run them with::
      - Rows
      - Test
      - Killed
+     - Proved equivalent
      - Waived
    * - ``dma``
      - 3
@@ -216,36 +217,63 @@ they are drawn and run. You run them with::
      - ``test-dma``
      - 3
      - 0
+     - 0
    * - ``dfe``
      - 4
      - 4 to 7
      - ``dfe_test``
-     - not run
+     - 3
+     - 1 (row 5)
      - 0
    * - ``platform``
      - 3
      - 8 to 10
      - ``platform_test``
-     - not run
+     - 3
+     - 0
      - 0
    * - ``loop``
      - 5
      - 11 to 15
      - ``loop_test``
-     - not run
+     - 3
+     - 2 (rows 11 and 13)
      - 0
    * - ``acq``
      - 7
      - 16 to 22
      - ``acq_test``
-     - not run
+     - 6
      - 0
+     - 1 (row 16)
    * - ``track``
      - 8
      - not drawn
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
+
+Rows 5, 11 and 13 survive their tests because the fault cannot change an
+output. Rows 5 and 13 add a loop pass whose only write falls outside its
+array, and row 11 moves the lower clamp onto the value that truncation
+already gives. Each is proved equivalent to the original module by eqy, which
+you run with::
+
+   python3 dv/mutants/eqy/run_eqy.py --build build --id 5 --id 11 --id 13
+
+It prints PASS for a row only when eqy exits cleanly and reports the
+designs equivalent. Row 11 is partitioned by single bits and takes about
+8 minutes at two jobs. Row 16 is waived in ``dv/mutants/waivers.csv``. It
+removes the settle wait before the peak logic is told that a grid or
+refinement has drained, so the search ends 8 cycles earlier per drain while
+every result stays the same. The specification fixes no cycle count that a
+test could check.
+
+The counts come from one run of ``make mutants`` over the five units and from
+single runs of ``run.py --id`` for rows 17 and 21, which the ``far_bins``
+case and the missing-capture check of ``acq_test`` kill. The whole table has
+not been run again since those two changes.
 
 The ``track`` share is drawn in the landing where its own unit tests first
-pass. Rows 4 to 22 are run once the table that holds them is committed.
+pass.

@@ -45,6 +45,7 @@ module olt_meas_latch
   logic [31:0] sequence_q;
   logic [31:0] sequence_taken_q;
   logic [31:0] dropped_q;
+  logic [31:0] dropped_taken_q;
   logic [NumLanes-1:0][NumSlots-1:0] valid_mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -55,6 +56,7 @@ module olt_meas_latch
       sequence_q <= '0;
       sequence_taken_q <= '0;
       dropped_q <= '0;
+      dropped_taken_q <= '0;
       valid_mask_q <= '0;
     end else begin
       if (epoch_i) begin
@@ -74,6 +76,7 @@ module olt_meas_latch
           filling_q <= 1'b1;
           count_q <= epoch_count_i;
           sequence_taken_q <= sequence_q;
+          dropped_taken_q <= dropped_q;
           valid_mask_q <= '0;
         end
         for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -93,7 +96,8 @@ module olt_meas_latch
     meas_hdr_o = '0;
     meas_hdr_o.count = count_q;
     meas_hdr_o.seq_number = sequence_taken_q;
-    meas_hdr_o.dropped = dropped_q;
+    // Keep the held record's header stable while later epochs are dropped
+    meas_hdr_o.dropped = dropped_taken_q;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
         meas_hdr_o.valid[l*NumSlots+s] = valid_mask_q[l][s];
