@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by working concrete cases through
-it: operations that meet on one state, full queues, errors and resets in
-mid-operation, and the budgets. A second review of the plan added the cases
-marked R2. Each row gives the failing case, its severity, the fix or the
-reason for none, and the test or run that covers it. A covering test named
+Before design work, concrete cases were worked through the plan: operations
+that meet on one state, full queues, errors and resets in mid-operation, and
+the budgets. The cases found in a second pass over the plan are marked R2.
+Each row gives the failing case, its severity, the fix or the reason for
+none, and the test or run that covers it. A covering test named
 here is listed in ``doc/verification.rst`` with its current status; a test
 that has not been run yet, or that fails, is also listed in
 ``doc/known_issues.rst``.
