@@ -142,6 +142,14 @@ Tests not run, failing or weak
        dwells and the refinement are not exercised at the top level, and the
        capture start frame is taken from the design because the
        specification does not fix it.
+   * - Measurement latch held across an epoch
+     - ``top_meas_hold`` (long suite) is a listed failing test. The header of
+       a held record changed when a later epoch was dropped, which the DMA's
+       ``header_stable_a`` assertion caught; the header now keeps the dropped
+       count of its own epoch. After that change the test reads
+       ``IRQ_STATUS.EPOCH_DROP`` already set about 100 frames before the
+       second epoch, which has not been analysed yet (test timing or
+       design).
    * - Descriptor reset value
      - ``regs_reset`` does not read the descriptor words before writing
        them, so their zero reset value is not checked at the top level.
