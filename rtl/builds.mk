@@ -5,6 +5,7 @@ BUILDS ?= \
   olt_ram_1r1w:rtl/common.f \
   olt_sync_2ff:rtl/common.f \
   olt_rst_sync:rtl/common.f \
+  olt_clk_gate:rtl/common.f \
   olt_regs:rtl/olt_regs.f \
   olt_time:rtl/olt_time.f \
   olt_codemem:rtl/olt_codemem.f \

@@ -8,3 +8,6 @@ lint_off -rule SYNCASYNCNET
 
 // Loop pipeline contexts carry each field only through the stages that use it, and struct ports are read in part
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/*.sv"
+
+// Macro selects the macro mapping, which only the synthesis build compiles
+lint_off -rule UNUSEDPARAM -file "*rtl/common/olt_ram_*.sv" -match "*'Macro'*"

@@ -3,6 +3,8 @@
 module olt_ram_1p #(
   parameter int unsigned Width = 32,
   parameter int unsigned Depth = 256,
+  // Set where the store counted over all its copies passes 4,096 bits
+  parameter bit Macro = 1'b0,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
@@ -16,7 +18,7 @@ module olt_ram_1p #(
   `include "olt_assert.svh"
 
 `ifdef OLT_ASAP7_MACROS
-  localparam bit UseMacro = (Width * Depth) > 4096;
+  localparam bit UseMacro = Macro || (Width * Depth) > 4096;
 `else
   localparam bit UseMacro = 1'b0;
 `endif
