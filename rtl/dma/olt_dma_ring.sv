@@ -29,7 +29,8 @@ module olt_dma_ring
 
   `include "olt_assert.svh"
 
-  localparam int unsigned ScaledWidth = IdxWidth + BlockShift;
+  // A measurement record is 49 blocks, so its block index needs six bits above the record index
+  localparam int unsigned ScaledWidth = IdxWidth + 6 + BlockShift;
   localparam int unsigned AddrStages = (RecordBlocks == 1) ? 2 : 3;
   localparam int unsigned SettleWidth = 2;
 
@@ -96,7 +97,7 @@ module olt_dma_ring
       end
     end
 
-    assign scaled = {index_q, {BlockShift{1'b0}}};
+    assign scaled = ScaledWidth'({index_q, {BlockShift{1'b0}}});
   end else begin : g_meas_blocks
     // Scale by 49 blocks as 32 + 16 + 1, one add per stage
     logic [IdxWidth+5:0] partial_q;
@@ -115,10 +116,9 @@ module olt_dma_ring
       end
     end
 
-    assign scaled = {blocks_q[IdxWidth-1:0], {BlockShift{1'b0}}};
+    assign scaled = {blocks_q, {BlockShift{1'b0}}};
 
     `OLT_ASSERT(meas_blocks_a, RecordBlocks == 49, clk_i, rst_ni)
-    `OLT_ASSERT(blocks_fit_a, blocks_q[IdxWidth+5:IdxWidth] == '0 || !settled, clk_i, rst_ni)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -871,6 +871,38 @@ int test_meas_timing(Bench& tb) {
   return 0;
 }
 
+// A measurement ring long enough that record addresses pass 4 MB above BASE
+int test_large_ring(Bench& tb) {
+  tb.latency_ = 8;
+  const uint32_t size = 1400;
+  tb.setup_ring(kDump, 0x70000000, 64, 1, 0);
+  tb.setup_ring(kMeas, 0x80000000, size, 1, 0);
+  tb.rec_p_ = 0;
+  uint32_t seq = 0;
+  for (; seq < size - 1; seq++) {
+    tb.epoch(seq);
+    uint64_t start = tb.cycle_;
+    while (tb.latch_valid_) {
+      tb.step();
+      if (tb.cycle_ - start > 20000) {
+        tb.fail("measurement latch never released");
+        return 0;
+      }
+    }
+    tb.idle(4);
+    if (seq % 100 == 99) {
+      tb.idle(2000);
+      tb.service(kMeas);
+      std::printf("large_ring: %u records placed and checked\n", seq + 1);
+    }
+  }
+  tb.settle();
+  tb.service(kMeas);
+  tb.expect_eq("measurement records published", tb.published_[kMeas], size - 1);
+  tb.expect_eq("measurement drops", tb.rd(reg(kMeas, kDropCount)), 0);
+  return 0;
+}
+
 // Error responses halt one ring, the soft reset restarts it
 int test_error(Bench& tb) {
   tb.latency_ = 40;
@@ -1213,6 +1245,7 @@ int main(int argc, char** argv) {
   else if (test == "reset") test_reset(tb);
   else if (test == "coalesce") test_coalesce(tb);
   else if (test == "regs") test_regs(tb);
+  else if (test == "large_ring") test_large_ring(tb);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 1;
