@@ -3,28 +3,55 @@ Formal proofs
 
 The units whose faults are hardest to reach in simulation carry formal
 proofs: the code SRAM arbiter and port, the register file, the front-end
-requantizer and the DMA ring and AXI write manager. Each property is written
-twice. A proof harness in ``dv/formal/*_fv.sv`` instantiates the unit,
-constrains its inputs with assumptions and states the property as a clocked
-assertion of one expression, which SymbiYosys reads through ``read_slang``.
-The same property is written as a concurrent assertion in a checker module
-(``dv/formal/olt_unit_sva.sv`` and ``dv/formal/dma_bind.sv``), bound into the
-unit and run by Verilator on random stimulus.
+requantizer, and the DMA rings with their record sources and AXI write
+manager. Each property is written twice. A proof harness in
+``dv/formal/*_fv.sv`` instantiates the unit, constrains its inputs with
+assumptions and states the property as a clocked assertion of one
+expression, which SymbiYosys reads through ``read_slang``. The same property
+is written as a concurrent assertion in a checker module
+(``dv/formal/olt_unit_sva.sv``, ``dv/formal/dma_bind.sv`` and
+``dv/formal/dma_record_bind.sv``), bound into the unit and run by Verilator
+on the unit testbenches.
 
-You run the proofs with ``make formal`` and the simulation with
-``make formal_sva``. ``make formal`` runs every task of every ``.sby`` file
-in ``dv/formal``, reads the property list from each elaborated model and the
-result of each property from the SymbiYosys status database, and prints one
-row per property. It fails on any failed, undecided or missing property and
-on any tool error. A property listed in ``dv/formal/known_issues.txt`` is
-reported as a known issue instead, and fails the run if it passes, so the
-list stays current. Each task stops after 600 seconds and its open
-properties then count as undecided. Work directories and counterexample traces are written
-to ``build/formal/<file>_<task>``.
+Running the proofs
+~~~~~~~~~~~~~~~~~~
+
+``make formal`` runs two steps, which you can also run alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Contents
+   * - ``formal_proofs``
+     - Every task of every ``.sby`` file in ``dv/formal``. The runner reads
+       the property list from each elaborated model and the result of each
+       property from the SymbiYosys status database, and prints one row per
+       property with its task time. It fails on any failed, undecided or
+       missing property and on any tool error. Each task stops after 600
+       seconds, and its open properties then count as undecided.
+   * - ``formal_unit_sva``
+     - Builds the DMA testbench (``dv/unit/dma``) and the register file,
+       time base and code SRAM testbench (``dv/unit/platform``) with the
+       checkers bound in, runs every DMA test and the platform test at
+       ``FORMAL_SEED``, and fails on any assertion failure, on a failing
+       test and when a checker is missing from a built model.
+   * - ``formal_sva``
+     - Not part of ``make formal``. A random bench
+       (``dv/formal/olt_formal_tb.sv``) drives the arbiter, code SRAM,
+       register file, requantizer, DMA ring and write manager within the
+       proof assumptions for 200,000 cycles (``FORMAL_CYCLES``).
+
+A property listed in ``dv/formal/known_issues.txt`` is reported as a known
+issue instead, and fails the run if it passes, so the list stays current.
+Work directories and counterexample traces are written to
+``build/formal/<file>_<task>``.
 
 Proofs run at the real widths of ``olt_pkg``. Where a range comes from a
-register rather than a width, the harness restricts it: the DMA ring is
-proved for ``SIZE`` up to 5 with 16-bit indices.
+register rather than a width, the harness restricts it. The DMA ring is
+proved for ``SIZE`` up to 5 and the DMA record path for ``SIZE`` up to 4,
+with 16-bit indices and 40-bit addresses.
 
 Engines
 ~~~~~~~
@@ -38,161 +65,365 @@ Engines
    * - ``abc pdr``
      - Unbounded proofs of every safety property except those below
    * - ``smtbmc bitwuzla``
-     - k-induction of depth 4 for the AXI address properties, which carry
-       40-bit addresses that ``pdr`` handles slowly
+     - k-induction of depth 4 for the AXI address properties and of depth 6
+       for the measurement record split, which carry 40-bit address
+       arithmetic that ``pdr`` handles slowly, and the bounded proof of the
+       code SRAM data properties (24 cycles from reset)
    * - ``smtbmc yices``
-     - Bounded proof of the code SRAM data properties (24 cycles from
-       reset) and the cover tasks that show the bounds are reached
+     - The cover tasks that show the bounds are reached
 
-Properties
-~~~~~~~~~~
+Properties and results
+~~~~~~~~~~~~~~~~~~~~~~
 
-Results are from ``make formal``. "Unbounded" means a complete proof from
-reset. A cover row gives the step at which the trace reaches the bound.
+Results are from ``make formal_proofs`` on two cores of a machine that
+other jobs kept loaded. "Unbounded" is a complete proof from reset. A cover
+row gives the step at which the trace reaches the bound. The time is that
+of the task that holds the property, and every task of one ``.sby`` file
+runs in the same call.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 48 22
+   :widths: 20 11 31 11 10 6 6 5
 
    * - Property
+     - Unit
      - Statement
+     - Engine
+     - Depth
      - Result
+     - Time
+     - Target
    * - ``arb_one_owner_a``
+     - Arbiter
      - At most one of the lanes, acquisition and APB owns an SRAM cycle
+     - pdr
      - Unbounded
+     - Pass
+     - 6 s
+     - ``formal``
    * - ``arb_grant_requested_a``
+     - Arbiter
      - Every grant answers a request
+     - pdr
      - Unbounded
+     - Pass
+     - 6 s
+     - ``formal``
    * - ``arb_lane_cycle_a``
+     - Arbiter
      - In three cycles of every four a lane is granted whenever one requests
+     - pdr
      - Unbounded
+     - Pass
+     - 6 s
+     - ``formal``
    * - ``arb_acq_cycle_a``
-     - In the fourth cycle acquisition is granted whenever it requests
+     - Arbiter
+     - The fourth cycle is reserved for acquisition: it is granted whenever
+       it requests there
+     - pdr
      - Unbounded
+     - Pass
+     - 6 s
+     - ``formal``
    * - ``arb_apb_unused_cycle_a``
+     - Arbiter
      - APB is granted only in a fourth cycle that acquisition leaves unused
        or in a lane cycle that no lane requests
+     - pdr
      - Unbounded
+     - Pass
+     - 6 s
+     - ``formal``
    * - ``arb_lane_wait_a``
+     - Arbiter
      - A lane request waits at most 10 cycles, with all lanes, acquisition
-       and APB requesting
+       and APB requesting in any pattern
+     - pdr
      - Unbounded, each lane
+     - Pass
+     - 6 s
+     - ``formal``
    * - ``arb_acq_wait_a``
+     - Arbiter
      - An acquisition request waits at most 3 cycles
+     - pdr
      - Unbounded
-   * - ``arb_lane_wait_reached_c``, ``arb_acq_wait_reached_c``
-     - The waits of 10 and 3 cycles occur, so the bounds are tight
-     - Reached at steps 14 and 5
+     - Pass
+     - 6 s
+     - ``formal``
+   * - ``arb_apb_wait_a``
+     - Arbiter
+     - An APB request waits at most 31 cycles, with all lanes requesting and
+       acquisition within the rate given below
+     - pdr
+     - Unbounded
+     - Pass
+     - 8 s
+     - ``formal``
+   * - ``arb_lane_wait_reached_c``, ``arb_acq_wait_reached_c``,
+       ``arb_apb_wait_reached_c``
+     - Arbiter
+     - The waits of 10, 3 and 31 cycles occur, so the bounds are tight
+     - yices
+     - 48 cycles
+     - Reached at steps 14, 5 and 41
+     - 3 s
+     - ``formal``
    * - ``cm_rsp_in_order_a``
+     - Code SRAM
      - Each lane and acquisition response answers the oldest open request of
        that port and carries its tag
+     - pdr
      - Unbounded, each port
+     - Pass
+     - 13 s
+     - ``formal``
    * - ``cm_rsp_latency_a``
+     - Code SRAM
      - Every request taken is answered within 2 cycles, so none is lost
+     - pdr
      - Unbounded, each port
+     - Pass
+     - 13 s
+     - ``formal``
+   * - ``cm_lane_offer_a``
+     - Code SRAM
+     - A waiting lane request is offered to the arbiter in every cycle
+     - pdr
+     - Unbounded
+     - Pass
+     - 13 s
+     - ``formal``
+   * - ``cm_apb_latency_a``
+     - Code SRAM
+     - A waiting APB window access is offered to the arbiter, and it is
+       answered exactly 2 cycles after its grant
+     - pdr
+     - Unbounded
+     - Pass
+     - 13 s
+     - ``formal``
    * - ``cm_shadow_room_a``
+     - Code SRAM
      - No port has more than 3 requests open (keeps the harness queue exact)
+     - pdr
      - Unbounded, each port
+     - Pass
+     - 13 s
+     - ``formal``
    * - ``cm_apb_once_a``
+     - Code SRAM
      - One APB window access is in flight at a time and is answered once
+     - pdr
      - Unbounded
+     - Pass
+     - 13 s
+     - ``formal``
    * - ``cm_rsp_data_a``, ``cm_apb_data_a``
+     - Code SRAM
      - A lane, acquisition or APB read returns the word last written over APB
+     - bitwuzla
      - 24 cycles
-   * - ``regs_slverr_with_ready_a``
-     - ``PSLVERR`` is high only with ``PREADY``
+     - Pass
+     - 44 s
+     - ``formal``
+   * - ``regs_*`` (8 properties)
+     - Register file
+     - APB response rules, refusals, W1C and soft-reset stalls, as listed
+       under the register file assumptions below
+     - pdr
      - Unbounded
-   * - ``regs_ready_in_access_a``
-     - ``PREADY`` is high only in an access cycle
+     - Pass
+     - 1 s
+     - ``formal``
+   * - ``rq_range_a``, ``rq_blank_zero_a``, ``rq_sign_a``
+     - Requantizer
+     - Outputs lie in -3 to 3, a blanked sample leaves as zero, and a sample
+       keeps its sign or becomes zero
+     - pdr
      - Unbounded
-   * - ``regs_refused_read_zero_a``
-     - A refused transfer returns zero read data
-     - Unbounded
-   * - ``regs_refused_write_a``
-     - A refused write changes no global register and starts no soft reset
-     - Unbounded
-   * - ``regs_strobe_low_no_unit_a``
-     - A write with a strobe low reaches no unit
-     - Unbounded
-   * - ``regs_w1c_event_wins_a``
-     - An interrupt event in the cycle of its W1C clear leaves the bit set
-     - Unbounded
-   * - ``regs_one_unit_a``
-     - At most one unit register port is requested at a time
-     - Unbounded
-   * - ``regs_srst_stall_strobe_ok_a``
-     - ``PREADY`` never rises for an access to a unit whose soft reset is
-       pending or running, except for a write with a strobe low, which the
-       register file refuses by itself
-     - Unbounded
-   * - ``rq_range_a``
-     - Both outputs of the requantizer lie in -3 to 3
-     - Unbounded
-   * - ``rq_blank_zero_a``
-     - A blanked sample leaves as exactly zero
-     - Unbounded
-   * - ``rq_sign_a``
-     - A sample that is not blanked keeps its sign or becomes zero
-     - Unbounded
+     - Pass
+     - 1 s
+     - ``formal``
    * - ``dma_idx_below_size_a``
+     - DMA ring
      - The allocation index and ``WR_IDX`` stay below ``SIZE``
-     - Unbounded
+     - pdr
+     - Unbounded, both rings
+     - Pass
+     - 38 s, 35 s
+     - ``formal``
    * - ``dma_wr_behind_alloc_a``
+     - DMA ring
      - ``WR_IDX`` never passes the allocation index, counted from ``RD_IDX``
-     - Unbounded
+     - pdr
+     - Unbounded, both rings
+     - Pass
+     - 38 s, 35 s
+     - ``formal``
    * - ``dma_full_check_a``
+     - DMA ring
      - At most ``SIZE`` - 1 records are unread, and the allocation index is
-       ``RD_IDX`` plus that count, so no record is placed over an unread one
-     - Unbounded
+       ``RD_IDX`` plus that count, so the write index never passes the read
+       index and no record is placed over an unread one
+     - pdr
+     - Unbounded, both rings
+     - Pass
+     - 38 s, 35 s
+     - ``formal``
+   * - ``dma_publish_on_last_a``
+     - DMA ring
+     - ``WR_IDX`` moves exactly one record on, and only in the cycle after
+       the response to the record's last burst, when none of the record's
+       responses was an error and the ring is neither halted nor in soft
+       reset
+     - pdr
+     - Unbounded, both rings
+     - Pass
+     - 38 s, 35 s
+     - ``formal``
    * - ``dma_ring_full_c``, ``dma_ring_wrap_c``
+     - DMA ring
      - The ring fills and refuses a record, and the indices wrap
+     - yices
+     - 30 cycles
      - Reached at steps 16 and 20
-   * - ``dma_w_after_aw_a``
-     - Write data of a burst is never ahead of its address
+     - 5 s
+     - ``formal``
+   * - ``dma_w_after_aw_a``, ``dma_w_beats_a``, ``dma_w_source_a``
+     - DMA AXI
+     - Write data is never ahead of its address, every burst has exactly
+       ``AWLEN`` + 1 beats with ``WLAST`` on the last, and beats come from
+       the ring that owns the burst
+     - pdr
      - Unbounded
-   * - ``dma_w_beats_a``
-     - Every burst has exactly ``AWLEN`` + 1 beats with ``WLAST`` on the last
+     - Pass
+     - 121 s
+     - ``formal``
+   * - ``dma_outstanding_a``, ``dma_meas_first_a``, ``dma_resp_routed_a``
+     - DMA AXI
+     - At most 8 bursts are outstanding, the dump ring is granted only when
+       the measurement ring does not request, and each response goes to the
+       ring of its burst with that burst's last flag and response code
+     - pdr
      - Unbounded
-   * - ``dma_w_source_a``
-     - Beats are taken only from the ring that owns the burst, after its
-       address is accepted
-     - Unbounded
-   * - ``dma_outstanding_a``
-     - At most 8 bursts are outstanding
-     - Unbounded
-   * - ``dma_meas_first_a``
-     - The dump ring is granted only when the measurement ring does not
-       request
-     - Unbounded
-   * - ``dma_resp_routed_a``
-     - Each write response goes to the ring of its burst, with that burst's
-       last flag and response code
-     - Unbounded
+     - Pass
+     - 173 s
+     - ``formal``
+   * - ``dma_aw_fixed_a``, ``dma_aw_in_page_a``, ``dma_aw_as_granted_a``
+     - DMA AXI
+     - Fixed ID and attributes, no burst across 4 KB, and the address and
+       length sent are those granted
+     - bitwuzla
+     - k-induction, 4
+     - Pass
+     - 2 s
+     - ``formal``
    * - ``dma_tally_match_a``, ``dma_slot_match_a``
-     - Helper invariants: the harness counts of grants, addresses, beats and
-       responses follow the write manager's own pointers, and every burst in
-       flight holds the ring, length and last flag that the harness recorded
-       for it. They let ``pdr`` finish the write and response tasks quickly.
+     - DMA AXI
+     - Helper invariants that tie the harness counts to the write manager's
+       pointers
+     - pdr
      - Unbounded
-   * - ``dma_aw_fixed_a``
-     - Every address uses ID 0 and the fixed size, burst, cache, protection
-       and strobe values
+     - Pass
+     - 121 s
+     - ``formal``
+   * - ``dma_page_a``
+     - DMA
+     - No AXI burst crosses a 4 KB boundary, with the real dump and
+       measurement sources behind the write manager
+     - pdr
      - Unbounded
-   * - ``dma_aw_in_page_a``
-     - No burst crosses a 4 KB boundary
+     - Pass
+     - 3 s
+     - ``formal``
+   * - ``dma_meas_split_a``
+     - DMA
+     - The bursts of a measurement record start at ``BASE`` + slot x 3,136
+       and follow on without gap or overlap to 392 beats, and only the final
+       one carries the last flag, so the split never crosses 4 KB (by
+       ``dma_page_a``) and never leaves the record
+     - bitwuzla
+     - k-induction, 6
+     - Pass
+     - 3 s
+     - ``formal``
+   * - ``dma_split_slot_a``, ``dma_split_follow_a``
+     - DMA
+     - Helper invariants that tie the harness slot count and open record to
+       the ring's allocation index and the source's burst address
+     - bitwuzla
+     - k-induction, 6
+     - Pass
+     - 3 s
+     - ``formal``
+   * - ``dma_meas_priority_a``
+     - DMA
+     - The measurement ring has strict priority at burst granularity: no
+       dump burst is granted while the measurement source offers one
+     - pdr
      - Unbounded
-   * - ``dma_aw_as_granted_a``
-     - The address and length sent are those of the granted burst
+     - Pass
+     - 3 s
+     - ``formal``
+   * - ``dma_no_dump_in_meas_a``
+     - DMA
+     - No dump burst is granted between the first and the last burst of a
+       measurement record, unless the measurement ring halts or is reset
+     - pdr
      - Unbounded
+     - Pass
+     - 3 s
+     - ``formal``
 
-A full ``make formal`` run took about 7 minutes on two cores of a machine that
-other jobs kept fully loaded, most of it in the AXI write-manager tasks.
+The task times are those of the ``formal_proofs`` printout. Tasks of one
+``.sby`` file run two at a time. A full ``make formal`` took 8 minutes 36
+seconds on two cores of a machine that other jobs kept loaded (load average
+about 12 on 8 cores): 4 minutes 38 seconds for the proofs, most of it in the
+AXI write-manager tasks, and the rest for building and running the two unit
+testbenches.
+
+Bounds at the ports
+~~~~~~~~~~~~~~~~~~~
+
+Three bounds are composed from the rows above rather than proved in one
+harness, because ``pdr`` does not finish them on the code SRAM with its
+shadow queues within the task time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Bound
+     - Result
+     - Composed from
+   * - A lane request is answered within 128 cycles with all lanes
+       requesting
+     - 13 cycles
+     - ``cm_lane_offer_a``, ``arb_lane_wait_a`` (10 cycles of waiting, then
+       taken) and ``cm_rsp_latency_a`` (answered 2 cycles later)
+   * - An acquisition request is served in its reserved cycle
+     - Within 3 cycles
+     - ``arb_acq_cycle_a`` and ``arb_acq_wait_a``
+   * - An APB code SRAM window access ends within the stall bound of 64
+       cycles
+     - 34 cycles at the code SRAM port
+     - ``cm_apb_latency_a``, ``arb_apb_wait_a`` (31 cycles) and the grant
+       and read cycles (3 cycles). The cycles the register file adds in
+       front of the code SRAM are not part of this proof.
+
+``WR_IDX`` is published only after the last write response of a record by
+the conjunction of ``dma_meas_split_a`` (only a record's final burst carries
+the last flag), ``dma_resp_routed_a`` (a response carries the last flag of
+its own burst, and responses return in burst order) and
+``dma_publish_on_last_a``.
 
 Assumptions and what the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every harness starts from reset and applies no later reset. The simulation
-bench applies two resets in mid-run.
+Every harness starts from reset and applies no later reset. The unit
+testbenches apply resets in mid-run.
 
 .. list-table::
    :header-rows: 1
@@ -201,10 +432,14 @@ bench applies two resets in mid-run.
    * - Harness
      - Assumptions and gaps
    * - Arbiter
-     - None on the requests. The APB stall bound of 64 cycles is not proved,
-       because lanes and acquisition that request in every cycle can hold
-       APB off indefinitely. It depends on the acquisition request rate and
-       is checked in simulation by the code SRAM's own assertion.
+     - None on the requests, except in the ``apb`` task. There APB holds its
+       request until granted and acquisition keeps to a burst of 5 requests
+       and then one every 16 cycles (a bucket of 5 refilled every 16
+       cycles). The replica FIFO of 4 words, each consumed in 64 half-chip
+       cycles, keeps acquisition well inside that rate once a pass runs, but
+       the rate itself is a property of ``olt_acq_replica`` and is not
+       proved here. Without it, lanes and acquisition that request in every
+       cycle hold APB off indefinitely.
    * - Code SRAM
      - Lane, acquisition and APB requests are held until taken. The RAM
        wrapper is replaced by a model that keeps one bit of one word, both
@@ -219,40 +454,156 @@ bench applies two resets in mid-run.
    * - Requantizer
      - None. Thresholds are free.
    * - DMA ring
-     - The dump-ring instance only; the measurement ring differs in its
-       address pipeline. ``SIZE`` is 0 or 2 to 5. ``BASE`` and ``SIZE``
+     - Both ring instances (``prove`` for the dump ring, ``meas`` for the
+       measurement ring). ``SIZE`` is 0 or 2 to 5. ``BASE`` and ``SIZE``
        change only by a write while the ring is disabled with nothing in
        flight, as the register rules require, and a ``SIZE`` write clears
        ``RD_IDX``. ``RD_IDX`` only moves forward over published records.
-       The scheduler places a record only when the ring accepts, each record
-       is one burst with one response, and at most 8 are in flight.
+       The scheduler places a record only when the ring accepts, at most 8
+       records are in flight, and a dump record is one burst with one
+       response. A measurement record has any number of responses, and the
+       ring may see no burst in flight between them.
    * - DMA AXI
-     - Sources offer bursts inside one 4 KB page, so the proof shows that
-       the write manager sends them unchanged. The splitting of the
-       measurement record in ``olt_dma_meas`` and the rule that no dump
-       burst is granted inside a measurement record are not proved. The
-       subordinate answers only bursts whose data it has taken. Data values
-       are not checked, only beat counts, order and source.
+     - Sources offer bursts inside one 4 KB page (shown for the real
+       sources by ``dma_page_a``). The subordinate answers only bursts whose
+       data it has taken. Data values are not checked, only beat counts,
+       order and source.
+   * - DMA record path
+     - The whole ``olt_dma`` with its register file, both rings, the
+       measurement source and the write manager. The dump staging RAM is
+       replaced by a model (``dv/formal/olt_dma_staging_fv.sv``) that
+       offers a head record and beats in any cycle, so dump traffic is
+       arbitrary. Register accesses are free, except that a ``SIZE`` write
+       carries at most 4. ``meas_valid`` is free. The subordinate answers
+       only bursts whose data it has taken, with any response code.
+       Record contents are not checked.
 
-Simulation of the same properties
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Concurrent assertions in the unit testbenches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make formal_sva`` builds ``dv/formal/olt_formal_tb.sv`` with Verilator and
-runs 200,000 cycles (``FORMAL_CYCLES``) at seed ``FORMAL_SEED``, which takes
-about 20 seconds. The bench
-drives each unit within the same assumptions as its harness: lane loads
-change every 4,096 cycles up to every lane requesting in every cycle, APB
-transfers hit every unit with random strobes while soft resets run, the DMA
-ring is resized, reset and filled by a firmware model, and the AXI
-subordinate applies random backpressure. Acquisition requests are kept
-sparse, as its replica FIFO makes them, because a dense acquisition load
-breaks the APB stall bound noted above. The bench prints what the stimulus
-reached, fails on any assertion failure or if it does not finish.
+``make formal_unit_sva`` binds the checkers into the DMA testbench
+(``u_ring_sva`` in both rings, ``u_axi_sva`` in the write manager and
+``u_dma_sva`` in ``olt_dma``) and into the platform testbench
+(``u_arbiter_sva``, ``u_codemem_sva`` and ``u_regs_sva``). The checkers
+state the proved properties as implications and sequences. They differ from
+the harnesses in these points:
 
-Three harness-only properties have no twin in the bench:
-``cm_shadow_room_a``, which only keeps the harness queue exact, and the
-helpers ``dma_tally_match_a`` and ``dma_slot_match_a``. The code SRAM checker
-states the latency more strictly, as an answer exactly 2 cycles after the
-grant, and adds ``cm_rsp_requested_a`` and ``cm_apb_requested_a`` for answers
-without a request.
+- ``arb_apb_wait_a`` is checked only while acquisition keeps to the rate of
+  the ``apb`` task. A faster acquisition load suspends it until APB is idle
+  and the burst allowance is back.
+- The ring index checks need firmware that moves ``RD_IDX`` forward over
+  published records only. The DMA ``regs`` test writes ``RD_IDX`` outside
+  that rule on purpose, which suspends them until the ring is emptied by a
+  soft reset or a ``SIZE`` write.
+- ``cm_lane_answer_a`` and ``cm_apb_stall_a`` check the port bounds of 128
+  and 64 cycles end to end.
+- ``dma_record_addr_a`` checks in every ring that a record is placed at
+  ``BASE`` + index x record size. It has no proof, because the proofs run
+  at a ``SIZE`` of at most 5 (see the open issue below).
+- The harness-only helpers (``cm_shadow_room_a``, ``dma_tally_match_a``,
+  ``dma_slot_match_a``, ``dma_split_slot_a``, ``dma_split_follow_a``) have
+  no twin.
 
+To show that the bound checkers are active, the deliberate test bugs below
+were each applied once to a copy of ``rtl`` and run with
+``dv/formal/run_unit_sva.py --rtl <copy>``. They are not part of any
+target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 24 30 40
+
+   * - Bug
+     - File
+     - Change
+     - Bound assertions that failed
+   * - 1
+     - ``olt_dma_meas.sv``
+     - Measurement burst not cut at the 4 KB page
+     - ``u_axi_sva.dma_aw_in_page_a`` in 5 of 7 DMA tests
+   * - 2
+     - ``olt_dma_axi.sv``
+     - Dump burst granted without checking the measurement request
+     - ``u_axi_sva.dma_meas_first_a`` and ``u_dma_sva.dma_no_dump_in_meas_a``
+       in 5 of 7 DMA tests
+   * - 3
+     - ``olt_dma_ring.sv``
+     - A record completes on any write response, not only its last
+     - ``u_ring_sva.dma_publish_on_last_a`` and ``dma_wr_behind_alloc_a`` in
+       the measurement ring, 6 of 7 DMA tests
+   * - 4
+     - ``olt_dma_ring.sv``
+     - The full check always finds room
+     - ``u_ring_sva.dma_full_check_a`` and ``dma_wr_behind_alloc_a`` in 4 of
+       7 DMA tests
+   * - 5
+     - ``olt_code_arbiter.sv``
+     - APB granted ahead of acquisition in the fourth cycle
+     - None (see below)
+   * - 6
+     - ``olt_code_arbiter.sv``
+     - Round-robin pointer never advances
+     - ``u_arbiter_sva.arb_lane_wait_a`` for lanes 2 to 7 (and the unit's own
+       ``lane_wait_bound_a``)
+
+The unit's own assertions fired as well where they cover the same rule
+(``aw_in_page_a``, ``burst_in_page_a`` and ``grant_one_hot_a``).
+
+Bug 5 gives APB the fourth cycle ahead of a waiting acquisition request in
+``olt_code_arbiter.sv``. The platform testbench passed with it, because it
+never has acquisition and an APB window access waiting in the same fourth
+cycle, so that collision is covered by the proofs only.
+
+The same kind of deliberate test bug, each applied once to a copy, shows
+that the new proofs can fail:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - File
+     - Change
+     - Proof result
+   * - ``olt_dma_meas.sv``
+     - Measurement burst not cut at the 4 KB page
+     - ``dma_page_a`` fails at step 12
+   * - ``olt_dma_meas.sv``
+     - Page increment dropped from the next burst address
+     - ``dma_split_follow_a`` not proved (induction fails)
+   * - ``olt_dma_meas.sv``
+     - Last flag on any burst of 16 beats or fewer remaining
+     - ``dma_meas_split_a`` not proved (induction fails)
+   * - ``olt_code_arbiter.sv``
+     - APB ahead of acquisition in the fourth cycle (bug 5)
+     - ``arb_acq_cycle_a`` and ``arb_apb_unused_cycle_a`` fail at step 5
+   * - ``olt_code_arbiter.sv``
+     - APB never granted in an idle lane cycle
+     - ``arb_apb_wait_a`` fails at step 38
+
+Open issue found by the checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The measurement ring keeps only 16 bits of the record's block index
+(``olt_dma_ring``, ``scaled`` takes ``blocks_q[IdxWidth-1:0]``), although a
+record is 49 blocks and ``SIZE`` may be up to 65,535. From index 1,338 on,
+the address wraps within 4 MB of ``BASE``: with ``SIZE`` 2,000 and ``BASE``
+0, record 1,338 is placed at 0x680, inside record 0, instead of at
+0x400680. A directed run of the ring alone at that size fails
+``dma_record_addr_a`` and the unit's own ``blocks_fit_a`` from record 1,338
+on. The proofs and the unit testbench use small rings and do not reach it.
+
+Not done
+~~~~~~~~
+
+- The dump queue (nothing lost or duplicated, arrival order) and the
+  hand-off against APB on one channel are not proved, because both units are
+  being redesigned. A harness for the dump queue is in
+  ``dv/formal/pending`` (``dq_first_once_a``, ``dq_second_once_a``,
+  ``dq_order_a`` and ``dq_drain_a``, with the drain bound of 96 x 8 + 12
+  cycles). It is written against the ports of ``olt_dump_queue``, has been
+  parsed but never run, and ``make formal`` does not read that folder. No
+  harness exists yet for the hand-off.
+- The acquisition request rate that the APB bound assumes is not proved on
+  ``olt_acq_replica``.
+- The APB stall at the APB port, including the register file's own cycles,
+  is bounded only through the code SRAM port figure above.

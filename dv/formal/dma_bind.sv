@@ -5,7 +5,9 @@
 module olt_dma_ring_sva
   import olt_pkg::*;
   import olt_dma_pkg::*;
-(
+#(
+    parameter int unsigned RecordBlocks = DumpBlocks
+) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input olt_dma_cfg_t                   cfg_i,
@@ -13,7 +15,11 @@ module olt_dma_ring_sva
     input logic                           flush_o,
     input logic                           size_write_i,
     input logic                           alloc_i,
-    input logic            [IdxWidth-1:0] alloc_q
+    input logic            [IdxWidth-1:0] alloc_q,
+    input olt_dma_resp_t                  resp_i,
+    input logic                           busy_q,
+    input logic                           halted_q,
+    input logic            [AxiAddrWidth-1:0] addr_o
 );
 
   // Distance from one index forward to another around the ring
@@ -57,14 +63,65 @@ module olt_dma_ring_sva
   assign alloc_ahead = ahead(rd_seen_q, alloc_q, cfg_i.size);
   assign wr_ahead = ahead(rd_seen_q, status_o.wr_idx, cfg_i.size);
 
+  // The index checks need firmware that moves RD_IDX forward over published records only.
+  // A testbench that writes RD_IDX out of that rule on purpose suspends them until the ring
+  // is emptied by a soft reset or a SIZE write.
+  logic rule_kept_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rule_kept_q <= 1'b1;
+    end else if (flush_o || size_write_i) begin
+      rule_kept_q <= 1'b1;
+    end else if (!flush_q && cfg_i.size == size_q
+                 && ahead(rd_seen_q, cfg_i.rd_idx, cfg_i.size) > wr_ahead) begin
+      rule_kept_q <= 1'b0;
+    end
+  end
+
   `OLT_ASSERT(
       dma_idx_below_size_a,
       (alloc_q < cfg_i.size && status_o.wr_idx < cfg_i.size) || (alloc_q == '0 && status_o.wr_idx == '0),
       clk_i, rst_ni)
-  `OLT_ASSERT(dma_wr_behind_alloc_a, cfg_i.size >= 16'd2 |-> wr_ahead <= alloc_ahead, clk_i, rst_ni)
-  `OLT_ASSERT(dma_full_check_a,
-              cfg_i.size >= 16'd2 && live_q |-> unread_q < cfg_i.size && alloc_ahead == unread_q,
+  `OLT_ASSERT(dma_wr_behind_alloc_a, cfg_i.size >= 16'd2 && rule_kept_q |-> wr_ahead <= alloc_ahead,
               clk_i, rst_ni)
+  `OLT_ASSERT(
+      dma_full_check_a,
+      cfg_i.size >= 16'd2 && live_q && rule_kept_q |-> unread_q < cfg_i.size && alloc_ahead == unread_q,
+      clk_i, rst_ni)
+
+  // A record is placed at BASE + index x record size, for every index below SIZE
+  `OLT_ASSERT(
+      dma_record_addr_a,
+      alloc_i |-> addr_o == {cfg_i.base, {BlockShift{1'b0}}} + AxiAddrWidth'(alloc_q) * AxiAddrWidth'(RecordBlocks << BlockShift),
+      clk_i, rst_ni)
+
+  // Note an error response anywhere in the record being answered
+  logic record_error_q;
+  logic good_end;
+
+  assign good_end = resp_i.valid && resp_i.last && !resp_i.resp[1] && !record_error_q
+      && !halted_q && !busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_error_q <= 1'b0;
+    end else if (flush_o || (resp_i.valid && resp_i.last)) begin
+      record_error_q <= 1'b0;
+    end else if (resp_i.valid && resp_i.resp[1]) begin
+      record_error_q <= 1'b1;
+    end
+  end
+
+  // Step an index with wrap at SIZE
+  function automatic logic [IdxWidth-1:0] step(logic [IdxWidth-1:0] idx, logic [IdxWidth-1:0] size);
+    return (idx + 1'b1 >= size) ? '0 : idx + 1'b1;
+  endfunction
+
+  `OLT_ASSERT(
+      dma_publish_on_last_a,
+      live_q && !$past(flush_o) && !$past(size_write_i) && status_o.wr_idx != $past(status_o.wr_idx) |-> $past(good_end) && status_o.wr_idx == step($past(status_o.wr_idx), cfg_i.size),
+      clk_i, rst_ni)
 
 endmodule
 
@@ -216,7 +273,9 @@ module olt_dma_axi_sva
 
 endmodule
 
-bind olt_dma_ring olt_dma_ring_sva u_ring_sva (
+bind olt_dma_ring olt_dma_ring_sva #(
+    .RecordBlocks(RecordBlocks)
+) u_ring_sva (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .cfg_i       (cfg_i),
@@ -224,7 +283,11 @@ bind olt_dma_ring olt_dma_ring_sva u_ring_sva (
     .flush_o     (flush_o),
     .size_write_i(size_write_i),
     .alloc_i     (alloc_i),
-    .alloc_q     (alloc_q)
+    .alloc_q     (alloc_q),
+    .resp_i      (resp_i),
+    .busy_q      (busy_q),
+    .halted_q    (halted_q),
+    .addr_o      (addr_o)
 );
 
 bind olt_dma_axi olt_dma_axi_sva u_axi_sva (

@@ -14,6 +14,10 @@ module olt_code_arbiter_fv
   localparam int unsigned AcqWaitBound = 3;
   localparam int unsigned WaitWidth = 4;
   localparam logic [1:0] AcqCycle = 2'd3;
+  localparam int unsigned ApbWaitBound = 31;
+  localparam int unsigned ApbWaitWidth = 6;
+  localparam int unsigned AcqBurst = 5;
+  localparam int unsigned AcqRefill = 16;
 
   logic [NumLanes-1:0] lane_grant;
   logic acq_grant;
@@ -81,6 +85,7 @@ module olt_code_arbiter_fv
 
   assign owners = {lane_grant, acq_grant, apb_grant};
 
+`ifndef OLT_FV_APB
   arb_one_owner_a :
   assert property (@(posedge clk_i) !rst_ni || (owners & (owners - 1'b1)) == '0);
 
@@ -103,16 +108,66 @@ module olt_code_arbiter_fv
       || (cycle_q == AcqCycle ? !acq_valid_i : !(|lane_valid_i)));
 
   // Bounded waits
-  for (genvar l = 0; l < NumLanes; l++) begin : g_lane
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_wait
     arb_lane_wait_a :
     assert property (@(posedge clk_i) !rst_ni || lane_wait_q[l] <= WaitWidth'(LaneWaitBound));
-
-    arb_lane_wait_reached_c :
-    cover property (@(posedge clk_i) rst_ni && lane_wait_q[l] == WaitWidth'(LaneWaitBound));
   end
 
   arb_acq_wait_a :
   assert property (@(posedge clk_i) !rst_ni || acq_wait_q <= WaitWidth'(AcqWaitBound));
+`endif
+
+  // The bounds are reached
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane
+    arb_lane_wait_reached_c :
+    cover property (@(posedge clk_i) rst_ni && lane_wait_q[l] == WaitWidth'(LaneWaitBound));
+  end
+
+`ifdef OLT_FV_APB
+  // Acquisition rate: a burst of five requests, then one per 16 cycles
+  logic [2:0] acq_tokens_q;
+  logic [3:0] acq_refill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_tokens_q <= 3'(AcqBurst);
+      acq_refill_q <= '0;
+    end else begin
+      acq_refill_q <= acq_refill_q + 1'b1;
+      acq_tokens_q <= acq_tokens_q - 3'(acq_grant)
+          + 3'(acq_refill_q == 4'(AcqRefill - 1) && acq_tokens_q != 3'(AcqBurst));
+    end
+  end
+
+  // APB holds its request until granted
+  logic apb_wait_q;
+  logic [ApbWaitWidth-1:0] apb_stall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_wait_q  <= 1'b0;
+      apb_stall_q <= '0;
+    end else begin
+      apb_wait_q <= apb_valid_i && !apb_grant;
+      if (!apb_valid_i || apb_grant) begin
+        apb_stall_q <= '0;
+      end else if (apb_stall_q != '1) begin
+        apb_stall_q <= apb_stall_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    assume (!acq_valid_i || acq_tokens_q != '0);
+    assume (!apb_wait_q || apb_valid_i);
+  end
+
+  arb_apb_wait_a :
+  assert property (@(posedge clk_i) !rst_ni || apb_stall_q <= ApbWaitWidth'(ApbWaitBound));
+
+  arb_apb_wait_reached_c :
+  cover property (@(posedge clk_i) rst_ni && apb_stall_q == ApbWaitWidth'(ApbWaitBound));
+`endif
 
   arb_acq_wait_reached_c :
   cover property (@(posedge clk_i) rst_ni && acq_wait_q == WaitWidth'(AcqWaitBound));

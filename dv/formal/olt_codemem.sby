@@ -12,7 +12,7 @@ data: depth 24
 
 [engines]
 order: abc pdr
-data: smtbmc yices
+data: smtbmc bitwuzla
 
 [script]
 order: read_slang -DSYNTHESIS --top olt_codemem_fv -I rtl/common rtl/olt_pkg.sv dv/formal/olt_ram_1p_fv.sv rtl/codemem/olt_code_arbiter.sv rtl/codemem/olt_codemem.sv dv/formal/olt_codemem_fv.sv

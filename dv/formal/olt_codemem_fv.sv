@@ -137,6 +137,12 @@ module olt_codemem_fv
     assign rsp_data[l]   = lane_rsp[l].data;
   end
 
+  logic [NumLanes-1:0] lane_valid_now;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_valid
+    assign lane_valid_now[l] = lane_req_i[l].valid;
+  end
+
   assign taken[AcqPort]      = acq_req_i.valid && acq_ready;
   assign taken_tag[AcqPort]  = acq_req_i.tag;
   assign taken_addr[AcqPort] = acq_req_i.addr;
@@ -231,6 +237,12 @@ module olt_codemem_fv
     assert property (@(posedge clk_i) !rst_ni || count_q[p] < OpenWidth'(QueueDepth));
 
   end
+
+  // A waiting lane request is offered to the arbiter in every cycle, so its wait is the
+  // arbiter's, and its answer follows 2 cycles after it is taken
+  cm_lane_offer_a :
+  assert property (@(posedge clk_i) !rst_ni || (u_dut.lane_offer
+      == (lane_valid_now & ~lane_ready)));
 `endif
 
   // One APB access at a time, answered once
@@ -245,6 +257,23 @@ module olt_codemem_fv
   end
 
 `ifndef OLT_FV_DATA
+  // An APB window access asks the arbiter at once and is answered 2 cycles after its grant,
+  // so its stall is the arbiter wait plus 3 cycles
+  logic [1:0] apb_granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_granted_q <= '0;
+    end else begin
+      apb_granted_q <= {apb_granted_q[0], u_dut.apb_grant};
+    end
+  end
+
+  cm_apb_latency_a :
+  assert property (@(posedge clk_i) !rst_ni || (csr_rsp.ready == apb_granted_q[1]
+      && (!csr_req_i.valid || csr_open_q != '0 || csr_rsp.ready || u_dut.apb_grant
+      || u_dut.apb_offer)));
+
   cm_apb_once_a :
   assert property (@(posedge clk_i) !rst_ni || (csr_open_q <= 2'd1 && (!csr_rsp.ready
       || (csr_open_q == 2'd1 && csr_req_i.valid))));

@@ -2,20 +2,24 @@
 
 [tasks]
 prove
+meas
 cover
 
 [options]
 timeout 600
 prove: mode prove
+meas: mode prove
 cover: mode cover
 cover: depth 30
 
 [engines]
 prove: abc pdr
+meas: abc pdr
 cover: smtbmc yices
 
 [script]
 prove: read_slang -DSYNTHESIS --top olt_dma_ring_fv -I rtl/common rtl/olt_pkg.sv rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_ring.sv dv/formal/olt_dma_ring_fv.sv
+meas: read_slang -DSYNTHESIS -DOLT_FV_MEAS_RING --top olt_dma_ring_fv -I rtl/common rtl/olt_pkg.sv rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_ring.sv dv/formal/olt_dma_ring_fv.sv
 cover: read_slang -DSYNTHESIS --top olt_dma_ring_fv -I rtl/common rtl/olt_pkg.sv rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_ring.sv dv/formal/olt_dma_ring_fv.sv
 prep -top olt_dma_ring_fv
 

@@ -16,6 +16,11 @@ module olt_dma_ring_fv
 );
 
   localparam logic [IdxWidth-1:0] SizeMax = 16'd5;
+`ifdef OLT_FV_MEAS_RING
+  localparam int unsigned Blocks = MeasBlocks;
+`else
+  localparam int unsigned Blocks = DumpBlocks;
+`endif
 
   olt_dma_status_t status;
   logic busy;
@@ -29,7 +34,7 @@ module olt_dma_ring_fv
   logic error;
 
   olt_dma_ring #(
-      .RecordBlocks(DumpBlocks)
+      .RecordBlocks(Blocks)
   ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -69,7 +74,7 @@ module olt_dma_ring_fv
     return (to >= from) ? to - from : to + size - from;
   endfunction
 
-  // Records in flight, one burst each, and records not yet read
+  // Records in flight and records not yet read
   logic [3:0] in_flight_q;
   logic [IdxWidth-1:0] unread_q;
   logic [IdxWidth-1:0] consumed;
@@ -78,7 +83,14 @@ module olt_dma_ring_fv
   logic size_write_q;
   logic flush_q;
 
+`ifdef OLT_FV_MEAS_RING
+  // A measurement record has many bursts, so the ring can be idle between them
+  (* anyseq *) logic idle_between;
+
+  assign idle = (in_flight_q == '0) || idle_between;
+`else
   assign idle = (in_flight_q == '0);
+`endif
   assign consumed = ahead(cfg_q.rd_idx, cfg_i.rd_idx, cfg_i.size);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -86,7 +98,11 @@ module olt_dma_ring_fv
       in_flight_q <= '0;
       unread_q    <= '0;
     end else begin
-      in_flight_q <= in_flight_q + 4'(alloc_i) - 4'(resp_i.valid);
+      if (flush) begin
+        in_flight_q <= '0;
+      end else begin
+        in_flight_q <= in_flight_q + 4'(alloc_i) - 4'(resp_i.valid && resp_i.last);
+      end
       if (flush || size_write_i) begin
         unread_q <= '0;
       end else begin
@@ -140,13 +156,47 @@ module olt_dma_ring_fv
   end
 
   // Scheduler contract: it places a record only when the ring accepts, drops only when it
-  // refuses, and every dump record is one burst with one response
+  // refuses, and a dump record is one burst with one response
   always_comb begin
     assume (!alloc_i || accept);
     assume (!drop_i || refuse);
     assume (!(alloc_i && drop_i));
-    assume (!resp_i.valid || (in_flight_q != '0 && resp_i.last));
+    assume (!resp_i.valid || in_flight_q != '0);
+`ifndef OLT_FV_MEAS_RING
+    assume (!resp_i.valid || resp_i.last);
+`endif
     assume (in_flight_q < 4'd8 || !alloc_i);
+  end
+
+  // Note an error response anywhere in the record being answered
+  logic record_error_q;
+  logic good_end;
+
+  assign good_end = resp_i.valid && resp_i.last && !resp_i.resp[1] && !record_error_q
+      && !status.halted && !busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_error_q <= 1'b0;
+    end else if (flush || (resp_i.valid && resp_i.last)) begin
+      record_error_q <= 1'b0;
+    end else if (resp_i.valid && resp_i.resp[1]) begin
+      record_error_q <= 1'b1;
+    end
+  end
+
+  // WR_IDX as it was, and whether the last response of a clean record came back
+  logic [IdxWidth-1:0] wr_prev_q;
+  logic [IdxWidth-1:0] wr_step;
+  logic good_end_q;
+  logic cleared_q;
+
+  assign wr_step = (wr_prev_q + 1'b1 >= cfg_i.size) ? '0 : wr_prev_q + 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    wr_prev_q  <= status.wr_idx;
+    good_end_q <= good_end;
+    cleared_q  <= !rst_ni || flush || size_write_i;
   end
 
   logic [IdxWidth-1:0] alloc_ahead;
@@ -168,6 +218,12 @@ module olt_dma_ring_fv
   dma_full_check_a :
   assert property (@(posedge clk_i) !rst_ni || cfg_i.size < 16'd2 || (unread_q < cfg_i.size
       && alloc_ahead == unread_q));
+
+  // WR_IDX moves one record on, and only after the last response of a record that had no
+  // error response
+  dma_publish_on_last_a :
+  assert property (@(posedge clk_i) !rst_ni || first_q || cleared_q || status.wr_idx == wr_prev_q
+      || (good_end_q && status.wr_idx == wr_step));
 
   // The ring fills, wraps and refuses a record when full
   dma_ring_full_c :

@@ -18,6 +18,9 @@ module olt_code_arbiter_sva
   localparam int unsigned LaneWaitBound = 10;
   localparam int unsigned AcqWaitBound = 3;
   localparam logic [1:0] AcqCycle = 2'd3;
+  localparam int unsigned ApbWaitBound = 31;
+  localparam int unsigned AcqBurst = 5;
+  localparam int unsigned AcqRefill = 16;
 
   // Count cycles since reset, four to a round
   logic [1:0] cycle_q;
@@ -51,6 +54,34 @@ module olt_code_arbiter_sva
   `OLT_ASSERT(arb_acq_wait_a, acq_valid_i |-> ##[0:AcqWaitBound] (acq_grant_o || !acq_valid_i),
               clk_i, rst_ni)
 
+  // The APB bound holds while acquisition keeps to a burst of five requests and then one per
+  // 16 cycles. A bench that requests faster suspends the check until APB is idle and the
+  // burst allowance is back.
+  logic [2:0] acq_tokens_q;
+  logic [3:0] acq_refill_q;
+  logic rate_kept_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_tokens_q <= 3'(AcqBurst);
+      acq_refill_q <= '0;
+      rate_kept_q  <= 1'b1;
+    end else begin
+      acq_refill_q <= acq_refill_q + 1'b1;
+      acq_tokens_q <= acq_tokens_q - 3'(acq_grant_o && acq_tokens_q != '0)
+          + 3'(acq_refill_q == 4'(AcqRefill - 1) && acq_tokens_q != 3'(AcqBurst));
+      if (acq_valid_i && acq_tokens_q == '0) begin
+        rate_kept_q <= 1'b0;
+      end else if (!apb_valid_i && acq_tokens_q == 3'(AcqBurst)) begin
+        rate_kept_q <= 1'b1;
+      end
+    end
+  end
+
+  `OLT_ASSERT(arb_apb_wait_a,
+              apb_valid_i && rate_kept_q |-> ##[0:ApbWaitBound] (apb_grant_o || !apb_valid_i || !rate_kept_q),
+              clk_i, rst_ni)
+
 endmodule
 
 module olt_codemem_sva
@@ -71,6 +102,8 @@ module olt_codemem_sva
 
   localparam int unsigned Latency = 2;
   localparam int unsigned NumPorts = NumLanes + 1;
+  localparam int unsigned LaneStallMax = 125;
+  localparam int unsigned ApbStallMax = 63;
 
   logic [NumPorts-1:0] taken;
   logic [NumPorts-1:0][SlotWidth-1:0] taken_tag;
@@ -130,6 +163,19 @@ module olt_codemem_sva
                 rsp[p].valid && check_q[p][Latency-1] |-> rsp[p].data == expect_q[p][Latency-1],
                 clk_i, rst_ni)
   end
+
+  // A lane request is taken within 125 cycles, and an APB window access ends within 64
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_stall
+    `OLT_ASSERT(cm_lane_answer_a,
+                lane_req_i[l].valid |-> ##[0:LaneStallMax] (lane_ready_o[l] || !lane_req_i[l].valid),
+                clk_i, rst_ni)
+  end
+
+  `OLT_ASSERT(cm_apb_stall_a,
+              csr_req_i.valid |-> ##[0:ApbStallMax] (csr_rsp_o.ready || !csr_req_i.valid), clk_i,
+              rst_ni)
+
+  `OLT_ASSERT(cm_apb_latency_a, apb_grant |-> ##Latency csr_rsp_o.ready, clk_i, rst_ni)
 
   // One APB access at a time, answered once with the word last written
   `OLT_ASSERT(cm_apb_once_a, apb_grant |-> ##Latency csr_rsp_o.ready, clk_i, rst_ni)

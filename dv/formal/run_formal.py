@@ -58,6 +58,15 @@ def property_rows(workdir, task):
     return [row for row in rows if row["task_name"] in (task, "")]
 
 
+def task_seconds(workdir):
+    # Read the task's wall-clock time from its log
+    log = workdir / "logfile.txt"
+    if not log.exists():
+        return None
+    match = re.search(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", log.read_text())
+    return int(match.group(1)) if match else None
+
+
 def short_name(name):
     name = name.split(".", 1)[1] if "." in name else name
     return name.replace("\\", "")
@@ -77,6 +86,7 @@ def run_job(sby_file, build, jobs):
         engines = "; ".join(" ".join(e) for group in task_info["engines"].values() for e in group)
         mode = task_info["mode"]
         depth = task_depth(sby_file, task)
+        seconds = task_seconds(workdir)
         status_file = workdir / "status"
         task_status = status_file.read_text().split()[0] if status_file.exists() else "MISSING"
         flavor = "cover" if mode == "cover" else "assert"
@@ -86,7 +96,8 @@ def run_job(sby_file, build, jobs):
         if not cells:
             results.append({"property": f"{name}:{task}", "instances": 0,
                             "task": f"{name}:{task}", "mode": mode, "engine": engines,
-                            "result": "ERROR", "depth": "-", "task_status": task_status})
+                            "result": "ERROR", "depth": "-", "task_status": task_status,
+                            "seconds": seconds})
             cells = []
         groups = {}
         for cell in cells:
@@ -113,8 +124,8 @@ def run_job(sby_file, build, jobs):
             results.append({
                 "property": label, "instances": len(found), "task": f"{name}:{task}",
                 "mode": mode, "engine": engines, "result": status, "depth": bound,
-                "task_status": task_status})
-        print(f"formal: {name}:{task} {task_status}", flush=True)
+                "task_status": task_status, "seconds": seconds})
+        print(f"formal: {name}:{task} {task_status} in {seconds} s", flush=True)
     return results
 
 
@@ -143,11 +154,11 @@ def main():
             print(f"formal: {sby_file.name}: {error}")
             results.append({"property": sby_file.stem, "instances": 0, "task": sby_file.stem,
                             "mode": "-", "engine": "-", "result": "ERROR", "depth": "-",
-                            "task_status": "ERROR"})
+                            "task_status": "ERROR", "seconds": None})
 
     # Print the table and decide
     failures = 0
-    header = f"{'property':34} {'task':28} {'engine':22} {'result':18} depth"
+    header = f"{'property':34} {'task':28} {'engine':22} {'result':18} {'time':>6}  depth"
     print(header)
     print("-" * len(header))
     for row in results:
@@ -160,8 +171,9 @@ def main():
                 failures += 1
         elif result != "PASS":
             failures += 1
+        seconds = "-" if row["seconds"] is None else f"{row['seconds']} s"
         print(f"{row['property']:34} {row['task']:28} {row['engine']:22} {result:18} "
-              f"{row['depth']}")
+              f"{seconds:>6}  {row['depth']}")
     for name in known if not args.jobs_to_run else []:
         if not any(row["property"] == name for row in results):
             print(f"formal: known issue {name} has no proof")

@@ -24,6 +24,7 @@ SOURCES = [
     "rtl/dma/olt_dma_axi.sv",
     "dv/formal/olt_unit_sva.sv",
     "dv/formal/dma_bind.sv",
+    "dv/formal/platform_bind.sv",
     "dv/formal/unit_bind.sv",
     "dv/formal/olt_formal_tb.sv",
 ]

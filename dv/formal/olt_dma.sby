@@ -1,0 +1,32 @@
+# DMA record path proofs
+
+[tasks]
+order
+split
+
+[options]
+timeout 600
+mode prove
+split: depth 6
+
+[engines]
+order: abc pdr
+split: smtbmc bitwuzla
+
+[script]
+order: read_slang -DSYNTHESIS --top olt_dma_fv -I rtl/common rtl/olt_pkg.sv rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_regs.sv rtl/dma/olt_dma_ring.sv dv/formal/olt_dma_staging_fv.sv rtl/dma/olt_dma_rows.sv rtl/dma/olt_dma_meas.sv rtl/dma/olt_dma_axi.sv rtl/dma/olt_dma.sv dv/formal/olt_dma_fv.sv
+split: read_slang -DSYNTHESIS -DOLT_FV_SPLIT --top olt_dma_fv -I rtl/common rtl/olt_pkg.sv rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_regs.sv rtl/dma/olt_dma_ring.sv dv/formal/olt_dma_staging_fv.sv rtl/dma/olt_dma_rows.sv rtl/dma/olt_dma_meas.sv rtl/dma/olt_dma_axi.sv rtl/dma/olt_dma.sv dv/formal/olt_dma_fv.sv
+prep -top olt_dma_fv
+
+[files]
+rtl/common/olt_assert.svh rtl/common/olt_assert.svh
+rtl/olt_pkg.sv rtl/olt_pkg.sv
+rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_pkg.sv
+rtl/dma/olt_dma_regs.sv rtl/dma/olt_dma_regs.sv
+rtl/dma/olt_dma_ring.sv rtl/dma/olt_dma_ring.sv
+rtl/dma/olt_dma_rows.sv rtl/dma/olt_dma_rows.sv
+rtl/dma/olt_dma_meas.sv rtl/dma/olt_dma_meas.sv
+rtl/dma/olt_dma_axi.sv rtl/dma/olt_dma_axi.sv
+rtl/dma/olt_dma.sv rtl/dma/olt_dma.sv
+dv/formal/olt_dma_staging_fv.sv dv/formal/olt_dma_staging_fv.sv
+dv/formal/olt_dma_fv.sv dv/formal/olt_dma_fv.sv
