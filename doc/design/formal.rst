@@ -358,6 +358,17 @@ runs in the same call.
      - Pass
      - 3 s
      - ``formal``
+   * - ``dma_meas_first_burst_c``, ``dma_meas_page_cut_c``,
+       ``dma_dump_after_meas_c``
+     - DMA
+     - A record's first burst, a burst cut short at a 4 KB boundary, and a
+       dump burst after the measurement ring halts in mid-record occur from
+       reset, so the harness constraints leave the split reachable
+     - yices
+     - 40 cycles
+     - Reached at steps 7, 10 and 21
+     - 4 s
+     - ``formal``
    * - ``dma_meas_priority_a``
      - DMA
      - The measurement ring has strict priority at burst granularity: no

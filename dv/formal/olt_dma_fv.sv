@@ -183,7 +183,29 @@ module olt_dma_fv
     end
   end
 
-`ifdef OLT_FV_SPLIT
+`ifdef OLT_FV_COVER
+  // The first burst of a record, a burst cut short at a 4 KB boundary, and a dump burst
+  // right after a measurement record
+  logic meas_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meas_done_q <= 1'b0;
+    end else if (meas_grant && meas_req.last) begin
+      meas_done_q <= 1'b1;
+    end
+  end
+
+  dma_meas_first_burst_c :
+  cover property (@(posedge clk_i) rst_ni && meas_grant && sent_q == '0);
+
+  dma_meas_page_cut_c :
+  cover property (@(posedge clk_i) rst_ni && meas_grant && sent_q != '0
+      && meas_req.len != LenWidth'(AxiMaxBeats - 1) && !meas_req.last);
+
+  dma_dump_after_meas_c :
+  cover property (@(posedge clk_i) rst_ni && dump_grant && open_q && meas_halted);
+`elsif OLT_FV_SPLIT
   // Helper invariants: the harness slot and the open record follow the ring's allocation
   // index and the source's burst address and remaining beats
   dma_split_slot_a :
