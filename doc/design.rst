@@ -102,7 +102,12 @@ Dumps, updates and records
 ``olt_ctx`` offers dumps to ``olt_loop`` as a valid and ready stream of
 ``olt_dump_t`` in the order the channels dumped. ``olt_loop`` accepts one at
 least every 8 cycles and answers each with one ``olt_update_t`` pulse, which
-``olt_ctx`` always accepts. ``olt_loop`` offers each dump record to
+``olt_ctx`` always accepts. Updates leave ``olt_loop`` at least 8 cycles
+apart. Each dump names, in ``cfg_select``, the loop configuration entry that
+its integration ran under, and ``commit`` marks the last dump before a
+commit, which ``olt_loop`` reports on ``commit_taken`` when it accepts it.
+A start or ``ARM`` fetch writes a configuration entry through
+``cfg_write`` (``olt_cfg_write_t``), at most one a cycle. ``olt_loop`` offers each dump record to
 ``olt_dma`` for one cycle with ``rec_valid``; if ``rec_ready`` (the staging
 RAM has room) is low in that cycle, the record is dropped and counted. The
 staging RAM takes a record at most every 4 cycles, so a record offered within
@@ -133,6 +138,8 @@ lanes can merge in one cycle; such merges are reported one per cycle in turn,
 each with the merging frame's count, so a delayed report stays exact. The
 top-level testbench reads it to build the dump-to-update latency histogram. It has no
 effect on the design.
+
+.. include:: design/storage.rst
 
 .. include:: design/tracking.rst
 

@@ -220,8 +220,9 @@ Found while writing the specification
        read the channel's configuration then, would apply the new gains to
        a dump integrated under the old ones.
      - medium
-     - The loop configuration travels with every dump, so the engine always
-       uses the configuration the integration ran under.
+     - Each dump names the loop engine's configuration entry that its
+       integration ran under, and a commit switches the entry at the
+       boundary (see the storage change below).
      - ``loop_test`` configuration cases; ``top_mixed_ownership``
    * - 19
      - With start-at-count off the start sample depends on when the go write
@@ -240,3 +241,99 @@ Found while writing the specification
        drives that sample's advance; a rate loaded by the commit replaces it
        from the next advance and advances the count.
      - ``top_mixed_ownership`` with commits every integration
+
+Storage change
+--------------
+
+The storage of the tracking engine moved into RAM macros (``design.rst``,
+section Storage). The changed plan was reviewed in the same way before its
+RTL, and these cases were found. The first case was found in a draft that
+filled the staging register at the ``GO`` write; the plan then moved the
+start fetch after the take.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 21
+     - A ``GO`` write fills lane 0's staging register for channel 3, whose
+       read stage is 10 cycles away. A hand-off to pooled channel 7 (also
+       lane 0) fills the same register in the next cycle, so channel 3's
+       start is lost although its write was answered.
+     - high
+     - The start is fetched after the read stage has taken ``GO``, by a
+       fetch engine that fills only a free staging register. A hand-off
+       writes the row and sets ``GO`` like a register write and never
+       touches a staging register.
+     - ``top_handoff_go``: GO churn on lane 0 while a hand-off starts pooled channel 7 (long suite); no test proves the two met in one cycle
+   * - 22
+     - A start fetch of bank 1 and a hand-off or ``ARM`` fetch of bank 0 both
+       write the loop configuration RAM in one cycle, and one write is
+       lost, so a channel runs under old or unwritten gains.
+     - high
+     - One grant serves every fetch that writes the configuration, so the
+       RAM's write port sees at most one write a cycle (asserted).
+     - ``top_fetch_mix``: 48 ARM fetches on bank 0 interleaved with 48 start fetches on bank 1, each channel with its own gains; the single write is asserted (``one_config_write_a``)
+   * - 23
+     - Channel 95 commits at a boundary where all 96 channels dump, so its
+       dump naming entry A is last in the queue. It is stopped, started
+       and armed before that dump reaches the loop engine. With two entries
+       the start's fetch overwrites A, the old dump is processed with the
+       new gains, and its late ``commit_taken`` clears the new ``ARM``
+       before it has committed.
+     - high
+     - Three entries per channel, and a fetch writes one that neither the
+       current integration nor the channel's queued dump names. A
+       commit-waiting bit, set by the lane's commit and cleared by a stop,
+       lets ``commit_taken`` clear ``ARM`` only for the commit it belongs
+       to.
+     - ``top_restart95``: channel 95 stopped, started and armed while its commit dump is still queued
+   * - 24
+     - A stop and a ``GO`` written in consecutive accesses reach the same
+       read stage. A draft that fetched at the ``GO`` write saw an active
+       channel, fetched nothing, and lost the restart.
+     - medium
+     - ``GO`` is taken by the read stage exactly as before the change, after
+       the stop, and the fetch follows the take.
+     - ``top_stop_go``: stop and GO in consecutive accesses at twelve placements
+   * - 25
+     - Lanes 2 to 7 have no active channel and their clocks are gated. At
+       a taken epoch they write no measurement entries, so the record
+       carries stale or unwritten entries for 72 channels.
+     - high
+     - The lane clock runs in the frame before and the frame of a taken
+       epoch, and the dump and measurement stores sit in ``olt_ctx`` on the
+       ungated clock.
+     - ``top_epoch_idle``: epochs with most lanes idle, every entry against the model
+   * - 26
+     - Channel 95 dumps last of 96, is stopped and started again. The old
+       run's update arrives about 900 cycles later and sets lock and C/N0
+       of the new run, which an epoch before the new run's first update
+       then latches as valid and locked.
+     - medium
+     - An update merges only into an active channel. A restarted channel
+       is waiting for at least 1,536 cycles, longer than any update of its
+       previous run takes to arrive.
+     - ``top_restart95``: the new run's entry at the epoch before its first update
+   * - 27
+     - The measurement latch is taken at the start of the epoch frame. A
+       DMA read from then on meets the lanes' writes on a one-port store and
+       returns the previous epoch's entry.
+     - low
+     - ``meas_valid`` rises only after the last lane write of the frame,
+       and the DMA reads only after it.
+     - ``top_epoch_idle``, ``top_arm96`` and ``top_restart95`` compare whole records with the model
+
+The review recomputed the budgets with these fixes: dump to updated NCO with
+96 channels dumping in one sample about 946 cycles (limit 1,200), ``ARM``
+clear at most about 786 cycles after the boundary, a register access waits
+at most about 14 cycles for the shadow port, an access in the first cycle
+after reset at most 51 cycles (limit 64), and the start lead closes with
+about 100 frames to spare. The two-entry pending-update buffer needs updates
+at least 7 cycles apart, so the loop engine's 8-cycle spacing is a stated
+output rule with an assertion.

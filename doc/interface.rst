@@ -282,23 +282,29 @@ integration starts at the start sample with the epoch count
 Start
 ~~~~~
 
-Setting ``GO`` on an idle channel starts it. The start sample ``S`` is
-``START_COUNT`` when ``START_AT_COUNT`` is set, and otherwise the sample
-count of the frame that the channel's read stage processes
-``CtrlLatency`` (2) cycles after the write completes, plus 128. In the
-second case the block writes ``S`` into ``START_COUNT``, where you can read
-it back. A start with ``START_AT_COUNT`` set and ``S`` less than 128 frames
-after that frame is refused: the channel stays idle, its ``CH_LATE`` bit is
-set and ``IRQ_STATUS.LATE_START`` is set.
+Setting ``GO`` on an idle channel starts it. The channel's first read stage
+at least ``CtrlLatency`` (2) cycles after the write completes takes the
+start (the take), and the sample count of the frame it processes plus 128
+is ``S0``. The channel then loads the descriptor at a later read stage (the
+load), at most 200 cycles after the take. The start sample ``S`` is
+``START_COUNT`` when ``START_AT_COUNT`` is set, and ``S0`` otherwise. In the
+second case the block writes ``S`` into ``START_COUNT``, where it reads back
+at most 200 cycles after the take. A start with ``START_AT_COUNT`` set and
+``START_COUNT`` below ``S0`` is refused at the load: the channel returns to
+idle, its ``CH_LATE`` bit is set and ``IRQ_STATUS.LATE_START`` is set, at
+most 200 cycles after the take.
 
 ``GO`` reads 1 from the cycle after the write completes, while the start is
-still pending, and until the channel is stopped; the state field reads idle
-until the channel's read stage has taken the start. Writing ``GO`` as zero
-before the start is taken cancels it, without a late check. A write to the
-start group that completes after ``GO`` and before the state field reads
-waiting may or may not be taken by that start; the order is free. ``ARM``
-written while a start is pending is accepted and commits at the first
-integration boundary after the start sample.
+still pending, and until the channel is stopped or its start is refused. The
+state field reads waiting from the take (a read that follows the ``GO``
+write already sees it) until the channel becomes active, or until a refused
+start returns it to idle. Writing ``GO`` as zero before the take cancels
+the start without a late check, and writing it between the take and the
+load stops the channel without a load. A write to the start group or the
+update group that completes after ``GO`` and before the load may or may not
+be taken by that start; the order is free. ``ARM`` written while a start is
+pending is accepted and commits at the first integration boundary after the
+start sample.
 
 At the start sample the prompt's code phase is ``(START_CHIP, START_FRAC)``,
 the secondary index is ``START_SEC``, the epoch count is ``START_EPOCH``,
@@ -311,7 +317,7 @@ first chip always uses the state fields, even where it is chip 0 or
 ``RESET_CHIP``. When ``START_CHIP`` is below 21 the chips before it belong
 to the previous code period and take the secondary bit of index
 ``START_SEC - 1`` (wrapping as the index does). For a memory code the
-hardware fetches the words it needs after ``GO``. A start advances both
+hardware fetches the words it needs after the load. A start advances both
 generation counts of the channel and takes every field of the update group,
 ignoring the load bits. The lock flags and C/N0 of the channel are zero until
 its first update merges.
@@ -335,11 +341,19 @@ for the advance after that first sample, and the taps of that first sample
 already take their offsets from it; the advance from the last sample of the
 old integration, which produced the boundary, used the old rate. A loaded rate
 advances that loop's generation count. NCO phases are never reloaded. The
-lane takes every field at the boundary, including the loop configuration,
-which travels to the loop engine with each dump, so the loop engine always
-works on a dump with the configuration that the integration ran under. The
-commit is then complete and ``ARM`` reads zero. While ``ARM`` is set, writes to the
-channel's update group are refused. ``ARM`` on an idle channel is refused.
+loop engine works on every dump with the loop configuration that its
+integration ran under, so the dump that ends the old integration still uses
+the old gains.
+
+The fields that a commit applies are read from the update group by the
+``ARM`` write itself, before that write completes, and the commit never
+reads the descriptor again. While ``ARM`` is set, writes to the channel's
+update group are refused, so a descriptor write that lands in the boundary
+cycle never reaches the commit. ``ARM`` stays set after the boundary until
+the loop engine has taken the dump that ends the old integration, and reads
+zero from then on, at most 800 cycles after the read stage of that
+integration's last sample. Writing ``ARM`` while it is set changes nothing.
+``ARM`` on an idle channel is refused.
 
 Stop
 ~~~~
@@ -356,9 +370,11 @@ Every dump goes to the loop engine, which sends one update per dump back to
 the channel. The update carries both rates, an apply bit for each (clear
 when that loop is in firmware mode), the two generation counts of the dump,
 the lock state and the C/N0 estimate. The channel merges it in its next slot
-after it arrives: lock and C/N0 are always taken, and each rate is taken only
-if its apply bit is set and its generation count equals the channel's
-current count for that loop. The sample of the merge's slot is correlated
+after it arrives, and only while it is active: lock and C/N0 are taken, and
+each rate is taken only if its apply bit is set and its generation count
+equals the channel's current count for that loop. An update that meets an
+idle or waiting channel is dropped whole. The loop engine sends updates at
+least 8 cycles apart. The sample of the merge's slot is correlated
 at the phases already held, with tap offsets from the code rate held before
 the merge, and the advance from it to the next sample uses the merged rates,
 so the next sample is the first one processed with the new rates. The frame
@@ -547,11 +563,12 @@ Channel descriptors (0x01000)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Channel ``c`` has 32 words at ``0x1000 + 0x80 x c``. Words 0x04 to 0x38
-are the start group, taken at ``GO``. Words 0x40 to 0x60 are the update
-group, taken at ``GO`` and at each commit. Words 0x3C and 0x64 to 0x7C are
-unmapped. All descriptor words are RW unless stated and reset to zero. The
-start and update groups are cleared in the 12 cycles after the reset ends,
-and descriptor accesses wait until then.
+are the start group, taken at the load of a start. Words 0x40 to 0x60 are
+the update group, taken at the load of a start and read by each ``ARM``
+write for its commit. Words 0x3C and 0x64 to 0x7C are unmapped. All
+descriptor words are RW unless stated and reset to zero. The start and
+update groups are cleared in the 48 cycles after the reset ends, and
+descriptor accesses and hand-offs wait until then.
 
 .. list-table::
    :header-rows: 1
@@ -862,14 +879,17 @@ Soft resets
    * - Bit
      - Effect
    * - ``TRACK``
-     - Every channel goes to idle and every ``ARM`` clears, dumps in the
-       loop engine's queue and pending updates are discarded, and the
-       measurement latch is released. Descriptors, ``CH_POOL``, ``CH_LATE``,
+     - Every channel goes to idle, every ``ARM`` clears, starts not yet
+       loaded are dropped, and the measurement latch is released. A dump
+       whose last sample's read stage is at or before cycle ``W - 5``
+       produces its dump record, where ``W`` is the cycle in which the
+       reset's write completes. A later one does not. The updates of these
+       dumps meet idle channels and are dropped, as are updates waiting in
+       the channels. Descriptors, ``CH_POOL``, ``CH_LATE``,
        ``LATENCY_MAX``, the code SRAM, and the measurement sequence number
        and dropped count keep their values. The reset lasts 12 cycles. A
-       hand-off that meets it answers with ``ok`` low. Dump records already staged for the DMA
-       are still written. Accesses to descriptors and channel registers
-       stall until the reset ends.
+       hand-off that meets it answers with ``ok`` low. Accesses to
+       descriptors and channel registers stall until the reset ends.
    * - ``ACQ``
      - The search in progress is abandoned and acquisition returns to idle
        without a hand-off. Its configuration registers keep their values.
@@ -893,6 +913,10 @@ Requests that meet
      - Stops the channel and clears ``ARM``; no commit happens
    * - Stop and the integration boundary in one slot
      - The stop wins; no dump is written for that integration
+   * - Stop and ``GO`` written in consecutive accesses
+     - The channel stops at the stop's read stage and starts again at the
+       first read stage that the ``GO`` reaches. From the stop's read stage
+       the state field reads waiting.
    * - Hand-off and an APB write to the same channel
      - The hand-off wins. The channel's pool bit is set while hand-off may
        pick it, so the APB write is refused.
@@ -907,8 +931,20 @@ Requests that meet
        commit then applies: a rate that it loads replaces the merged one
        from the next advance on and advances that loop's count.
    * - Update arriving for a stopped or restarted channel
-     - Its rates are dropped by the generation check; lock and C/N0 of an
-       idle channel are not updated
+     - The whole update is dropped, lock and C/N0 included, because the
+       channel is idle or waiting when it arrives. A restarted channel waits
+       at least 128 frames (1,536 cycles) after its take, longer than any
+       update of its previous run takes to arrive, so the new run's lock
+       flags and C/N0 stay zero until its own first update.
+   * - Update-group write and the integration boundary in one cycle
+     - A write to an armed channel is refused, and the commit applies the
+       fields read by the ``ARM`` write. A write to an unarmed channel
+       changes only the descriptor and waits for its own ``ARM``.
+   * - ``START_COUNT`` write and the start's write-back of ``S``
+     - Both complete, in the order in which they reach the descriptor. A
+       write that completes after the take and before the load can be
+       overwritten by ``S``; a write that completes more than 200 cycles
+       after the take stays.
    * - Front-end register write and a sample
      - A write whose ready is returned in the sample's ``raw_valid`` cycle or
        earlier applies to that sample; a later write applies from the next
@@ -926,8 +962,8 @@ Requests that meet
      - Outstanding bursts complete, their responses are absorbed, and
        nothing of that ring is published after the reset starts
    * - Tracking soft reset during traffic
-     - Dumps already queued for the DMA are still written; no update from
-       before the reset is merged afterwards
+     - Dumps up to the rule in `Soft resets`_ produce their records; no
+       update from before the reset is merged afterwards
 
 .. include:: interface/frontend.rst
 

@@ -21,12 +21,19 @@ rtl/track/olt_track_pkg.sv
 rtl/track/olt_bank_ram.sv
 rtl/track/olt_corr.sv
 rtl/track/olt_code.sv
+rtl/track/olt_lane_start.sv
+rtl/track/olt_lane_out.sv
+rtl/track/olt_lane_read.sv
+rtl/track/olt_lane_ctx.sv
 rtl/track/olt_lane.sv
 rtl/track/olt_shadow.sv
+rtl/track/olt_fetch.sv
 rtl/track/olt_dump_queue.sv
 rtl/track/olt_meas_latch.sv
 rtl/track/olt_handoff.sv
 rtl/track/olt_merge_monitor.sv
+rtl/track/olt_ctx_csr.sv
+rtl/track/olt_ctx_flags.sv
 rtl/track/olt_ctx.sv
 rtl/loop/olt_loop_pkg.sv
 rtl/loop/olt_loop_table_pkg.sv
@@ -51,6 +58,7 @@ rtl/acq/olt_acq_csr.sv
 rtl/acq/olt_acqbuf.sv
 rtl/acq/olt_acq_replica.sv
 rtl/acq/olt_acq_ctrl.sv
+rtl/acq/olt_acq_replay.sv
 rtl/acq/olt_acq_mag.sv
 rtl/acq/olt_acq_array.sv
 rtl/acq/olt_peak_lane.sv

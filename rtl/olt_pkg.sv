@@ -32,6 +32,10 @@ package olt_pkg;
   localparam int unsigned Cn0Width = 16;
   localparam int unsigned DiscWidth = 16;
 
+  // Loop configuration entries per channel in the loop engine
+  localparam int unsigned NumCfgEntries = 3;
+  localparam int unsigned CfgSelectWidth = 2;
+
   // Code generator lead and chip history (chips each side of the prompt)
   localparam int unsigned CodeLead = 21;
   localparam int unsigned HistoryLength = 2 * CodeLead + 1;
@@ -179,7 +183,7 @@ package olt_pkg;
     logic [CountWidth-1:0] start_count;
   } olt_start_grp_t;
 
-  // Loop configuration, carried with every dump
+  // Loop configuration, kept per channel in the loop engine
   typedef struct packed {
     logic [7:0] lock_count;
     logic [7:0] cn0_window;
@@ -240,8 +244,25 @@ package olt_pkg;
     olt_disc_e disc;
     olt_loop_mode_e carr_mode;
     olt_loop_mode_e code_mode;
-    olt_loop_cfg_t loop_cfg;
+    // Loop configuration entry of the integration
+    logic [CfgSelectWidth-1:0] cfg_select;
+    // Last dump before a commit
+    logic commit;
   } olt_dump_t;
+
+  // Loop configuration written into the loop engine by a descriptor fetch
+  typedef struct packed {
+    logic valid;
+    logic [ChannelWidth-1:0] channel;
+    logic [CfgSelectWidth-1:0] select;
+    olt_loop_cfg_t cfg;
+  } olt_cfg_write_t;
+
+  // Commit dump taken by the loop engine, which lets ARM clear
+  typedef struct packed {
+    logic valid;
+    logic [ChannelWidth-1:0] channel;
+  } olt_commit_taken_t;
 
   // NCO update from the loop engine to the lanes
   typedef struct packed {

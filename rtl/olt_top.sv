@@ -86,59 +86,61 @@ module olt_top
   );
 
   // Register access
-  olt_csr_req_t                        time_csr_req;
-  olt_csr_rsp_t                        time_csr_rsp;
-  olt_csr_req_t                        dma_csr_req;
-  olt_csr_rsp_t                        dma_csr_rsp;
-  olt_csr_req_t     [    NumBands-1:0] dfe_csr_req;
-  olt_csr_rsp_t     [    NumBands-1:0] dfe_csr_rsp;
-  olt_csr_req_t                        ctx_csr_req;
-  olt_csr_rsp_t                        ctx_csr_rsp;
-  olt_csr_req_t                        loop_csr_req;
-  olt_csr_rsp_t                        loop_csr_rsp;
-  olt_csr_req_t                        code_csr_req;
-  olt_csr_rsp_t                        code_csr_rsp;
-  olt_csr_req_t                        acq_csr_req;
-  olt_csr_rsp_t                        acq_csr_rsp;
+  olt_csr_req_t                         time_csr_req;
+  olt_csr_rsp_t                         time_csr_rsp;
+  olt_csr_req_t                         dma_csr_req;
+  olt_csr_rsp_t                         dma_csr_rsp;
+  olt_csr_req_t      [    NumBands-1:0] dfe_csr_req;
+  olt_csr_rsp_t      [    NumBands-1:0] dfe_csr_rsp;
+  olt_csr_req_t                         ctx_csr_req;
+  olt_csr_rsp_t                         ctx_csr_rsp;
+  olt_csr_req_t                         loop_csr_req;
+  olt_csr_rsp_t                         loop_csr_rsp;
+  olt_csr_req_t                         code_csr_req;
+  olt_csr_rsp_t                         code_csr_rsp;
+  olt_csr_req_t                         acq_csr_req;
+  olt_csr_rsp_t                         acq_csr_rsp;
 
-  logic                                time_enable;
-  logic             [     NumSrst-1:0] srst_req;
-  logic             [     NumSrst-1:0] srst_busy;
-  logic             [      NumIrq-1:0] irq_event;
+  logic                                 time_enable;
+  logic              [     NumSrst-1:0] srst_req;
+  logic              [     NumSrst-1:0] srst_busy;
+  logic              [      NumIrq-1:0] irq_event;
 
   // Frame
-  logic                                raw_valid;
-  olt_raw_sample_t  [    NumBands-1:0] raw_sample;
-  logic             [    NumBands-1:0] dfe_valid;
-  olt_sample_t      [    NumBands-1:0] dfe_sample;
-  olt_frame_t                          frame;
-  logic             [   SlotWidth-1:0] slot;
+  logic                                 raw_valid;
+  olt_raw_sample_t   [    NumBands-1:0] raw_sample;
+  logic              [    NumBands-1:0] dfe_valid;
+  olt_sample_t       [    NumBands-1:0] dfe_sample;
+  olt_frame_t                           frame;
+  logic              [   SlotWidth-1:0] slot;
 
   // Tracking engine links
-  olt_code_req_t    [    NumLanes-1:0] lane_code_req;
-  logic             [    NumLanes-1:0] lane_code_ready;
-  olt_code_rsp_t    [    NumLanes-1:0] lane_code_rsp;
-  logic                                dump_valid;
-  logic                                dump_ready;
-  olt_dump_t                           dump;
-  logic                                update_valid;
-  olt_update_t                         update;
-  logic                                rec_valid;
-  logic                                rec_ready;
-  olt_dump_rec_t                       rec;
-  logic                                meas_valid;
-  olt_meas_hdr_t                       meas_hdr;
-  logic                                meas_rd_en;
-  logic             [ChannelWidth-1:0] meas_rd_idx;
-  olt_meas_entry_t                     meas_rd_data;
-  logic                                meas_release;
+  olt_code_req_t     [    NumLanes-1:0] lane_code_req;
+  logic              [    NumLanes-1:0] lane_code_ready;
+  olt_code_rsp_t     [    NumLanes-1:0] lane_code_rsp;
+  logic                                 dump_valid;
+  logic                                 dump_ready;
+  olt_dump_t                            dump;
+  logic                                 update_valid;
+  olt_update_t                          update;
+  olt_cfg_write_t                       cfg_write;
+  olt_commit_taken_t                    commit_taken;
+  logic                                 rec_valid;
+  logic                                 rec_ready;
+  olt_dump_rec_t                        rec;
+  logic                                 meas_valid;
+  olt_meas_hdr_t                        meas_hdr;
+  logic                                 meas_rd_en;
+  logic              [ChannelWidth-1:0] meas_rd_idx;
+  olt_meas_entry_t                      meas_rd_data;
+  logic                                 meas_release;
 
   // Acquisition links
-  olt_code_req_t                       acq_code_req;
-  logic                                acq_code_ready;
-  olt_code_rsp_t                       acq_code_rsp;
-  olt_handoff_req_t                    handoff_req;
-  olt_handoff_rsp_t                    handoff_rsp;
+  olt_code_req_t                        acq_code_req;
+  logic                                 acq_code_ready;
+  olt_code_rsp_t                        acq_code_rsp;
+  olt_handoff_req_t                     handoff_req;
+  olt_handoff_rsp_t                     handoff_rsp;
 
   // Register file and interrupt
   olt_regs u_regs (
@@ -243,6 +245,8 @@ module olt_top
       .dump_o        (dump),
       .update_valid_i(update_valid),
       .update_i      (update),
+      .cfg_write_o   (cfg_write),
+      .commit_taken_i(commit_taken),
       .meas_valid_o  (meas_valid),
       .meas_hdr_o    (meas_hdr),
       .meas_rd_en_i  (meas_rd_en),
@@ -263,6 +267,8 @@ module olt_top
       .dump_valid_i  (dump_valid),
       .dump_ready_o  (dump_ready),
       .dump_i        (dump),
+      .cfg_write_i   (cfg_write),
+      .commit_taken_o(commit_taken),
       .update_valid_o(update_valid),
       .update_o      (update),
       .rec_valid_o   (rec_valid),

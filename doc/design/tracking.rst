@@ -9,7 +9,8 @@ cycle where ``slot_i`` equals ``s``, advanced by one sample and written back
 before its next read twelve cycles later. All lanes work on the same slot in
 the same cycle, so every channel sees frame ``n`` within one 12-cycle window.
 Around the lanes, ``olt_ctx`` holds the shadow descriptors (``olt_shadow``),
-the channel control flags, the dump queue (``olt_dump_queue``), the
+the start and ``ARM`` fetches (``olt_fetch``), the channel control flags,
+the dump queue (``olt_dump_queue``), the
 measurement latch (``olt_meas_latch``), the hand-off port (``olt_handoff``)
 and the latency monitor (``olt_merge_monitor``).
 
@@ -20,18 +21,38 @@ and the latency monitor (``olt_merge_monitor``).
    * - File
      - Contents
    * - ``olt_ctx.sv``
-     - Register decode, channel flags, control events, soft reset, frame
-       line
+     - Soft reset, frame line, measurement enable, loop update routing and
+       the instances of the blocks below
+   * - ``olt_ctx_csr.sv``
+     - Register decode and the register access state machine
+   * - ``olt_ctx_flags.sv``
+     - Channel flags (``GO``, stop, ``ARM``, commit wait, pool, late) and
+       control events on their way to the read stage
    * - ``olt_lane.sv``
-     - Context banks, read stage, merge, start, commit, stop, dump and
-       measurement outputs
+     - State decode, merge, stage registers, boundary and commit, context
+       of a running pass
+   * - ``olt_lane_read.sv``
+     - Lane clock gate, pending updates, read stage, stage 1 registers,
+       channel state
+   * - ``olt_lane_ctx.sv``
+     - Context banks, slot of each stage, write-back enables, context
+       hazard check
+   * - ``olt_lane_start.sv``
+     - Armed store, start values from the staging register, late-start
+       compare, boundary fields of a load or commit
+   * - ``olt_lane_out.sv``
+     - Dump record, measurement entry, merge and latency outputs
    * - ``olt_code.sv``
      - Code NCO, tap phases, chip history, LFSR and memory-code generator,
        code word buffers and fetch, tap offset multiplier
    * - ``olt_corr.sv``
      - Carrier NCO, cycle count, mixer, ten saturating accumulators
    * - ``olt_shadow.sv``
-     - Descriptor words, one 12 x 32 RAM per word and lane
+     - Descriptor rows in two one-port banks of 48 x 736 bits, the clear
+       after reset and the port arbiter
+   * - ``olt_fetch.sv``
+     - Fetch requests, staging registers, ``ARM`` fetch, configuration
+       entry choice and the ``cfg_write`` port
    * - ``olt_dump_queue.sv``
      - Per-lane dump stores and the dump order FIFO
    * - ``olt_meas_latch.sv``
@@ -48,11 +69,14 @@ and the latency monitor (``olt_merge_monitor``).
 Lane pipeline
 ~~~~~~~~~~~~~
 
-The lane pipeline has ten stages. Stage 0 is the read stage. Every context
-bank is addressed in stage 0 and delivers its word in stage 1. The last
-write-back is in stage 9, so a slot is written back at most nine cycles after
-its read and three cycles before its next one. No stage holds more than one
-wide add or compare in series.
+The lane pipeline has ten stages. Stage 0 is the read stage. Each context
+bank is addressed one stage before the stage that first uses its word, so
+the accumulators arrive in the accumulate stage and the generator
+configuration in the generator stage. The stage registers carry only the
+fields that their stage and the later ones use. The last write-back is in
+stage 9, so a slot is written back at most nine cycles after its read and
+three cycles before its next one. No stage holds more than one wide add or
+compare in series.
 
 .. list-table:: Lane stages
    :header-rows: 1
@@ -61,36 +85,39 @@ wide add or compare in series.
    * - Stage
      - Work
    * - 0
-     - Read the context banks and the pending update. Sample ``GO``,
-       ``ARM`` and the stop flag of the slot, take the frame's samples and
-       the measurement enable.
+     - Read the ``dyn``, ``sel`` and ``offset`` banks and the pending
+       update. Sample ``GO``, ``ARM`` and the stop flag of the slot, consume
+       the staging register, take the frame's samples and the measurement
+       enable.
    * - 1
      - Decode the channel state (running, correlating, rewinding, filling).
        Merge the pending update. Select the band. Form the four outer tap
        phases ``frac + (2 - t) d r`` (one 40-bit add each, in parallel). Look
-       up the carrier table and mix. Form the measurement entry.
+       up the carrier table and mix. Form the measurement entry. Read the
+       ``start`` bank.
    * - 2
      - Pick each tap's chip from the 43-chip history and apply BOC. Add the
        code rate to the fraction and the carrier rate to the phase. Compare
        ``count + 43`` with the start sample to begin the fill. Read the
-       current code words. Write the measurement entry.
+       current code words. Write the measurement entry. Read the ``gen`` and
+       ``acc`` banks.
    * - 3
      - Accumulate the five taps into the ten accumulators with
        saturation. Step the carrier cycle count. Advance the prompt chip and
        detect the code epoch. Run one generator step (fill or tracking) or
-       one rewind step.
+       one rewind step. Read the ``upd`` bank.
    * - 4
      - Count the epoch and decide the integration boundary. Decide the
-       commit. Read the shadow update group (commit) or the whole descriptor
-       (start). Raise word fetch needs and pick one request.
+       commit and read the armed store. Raise word fetch needs and pick one
+       request.
    * - 5
      - Write the dump. Write back the accumulators. Apply the commit or the
-       start values. Push the code word request. Compare the start sample,
+       load values. Push the code word request. Compare the start sample,
        first half.
    * - 6
      - Finish the late-start compare. Write back the per-sample state, the
-       signal and update configuration and the channel state. Write
-       ``START_COUNT`` back to the shadow. Start the tap offset multiply.
+       signal, start and update configuration and the channel state. Raise
+       the ``START_COUNT`` write-back. Start the tap offset multiply.
    * - 7, 8
      - Tap offset ``d x r``: three pairs, then two sums
    * - 9
@@ -99,53 +126,100 @@ wide add or compare in series.
 Context layout
 ~~~~~~~~~~~~~~
 
-A channel's context is 1,016 bits in five records. Each record is one bank
+A channel's context is 826 bits in seven records. Each record is one bank
 per lane, a ``olt_ram_1r1w`` of 12 words behind ``olt_bank_ram``, so the
-engine has 40 context banks. The widest bank is 12 x 336 = 4,032 bits.
+engine has 56 context banks. The widest bank is 12 x 336 = 4,032 bits.
 ``olt_bank_ram`` keeps its enables off for an address past its depth, which
 only flops that have not yet seen reset can present, and asserts that this
 never happens after reset.
 
 .. list-table:: Context banks
    :header-rows: 1
-   :widths: 14 10 12 64
+   :widths: 12 8 8 16 56
 
    * - Bank
      - Bits
+     - Read
      - Written
      - Fields
    * - ``dyn``
      - 336
+     - stage 0
      - stage 6
      - Carrier phase, rate and cycle count; prompt chip, fraction, code
        rate, epoch count and secondary index; lock and C/N0; low 16 bits of
        the last dump's sample count and an awaiting-update bit; generator
        chip, secondary index and both LFSR states; the 43-chip history;
        fetch needs; rewind and fill counters
-   * - ``acc``
-     - 241
-     - stage 5
-     - Ten 24-bit accumulators and the saturation flag
-   * - ``sig``
-     - 196
-     - stage 6, start only
-     - Band, code source, BOC, discriminator, memory and secondary slots,
-       code and secondary lengths, LFSR taps, stages, initial states and
-       reset chips, start sample
-   * - ``upd``
-     - 205
-     - stage 6, start and commit
-     - ``INT_LEN``, ``SPACING``, loop modes, loop configuration
+   * - ``sel``
+     - 3
+     - stage 0
+     - stage 6, load
+     - Band, BOC, discriminator
    * - ``offset``
      - 38
+     - stage 0
      - stage 9
      - Tap offset ``d x r`` for the next sample
+   * - ``start``
+     - 64
+     - stage 1
+     - stage 6, take and load
+     - ``S0`` from the take, then the start sample ``S``
+   * - ``gen``
+     - 129
+     - stage 2
+     - stage 6, load
+     - Code source, memory and secondary slots, code and secondary lengths,
+       LFSR taps, stages, initial states and reset chips
+   * - ``acc``
+     - 241
+     - stage 2
+     - stage 5
+     - Ten 24-bit accumulators and the saturation flag
+   * - ``upd``
+     - 15
+     - stage 3
+     - stage 6, load and commit
+     - ``INT_LEN``, ``SPACING``, loop modes, configuration selector
 
 The channel state (idle, waiting, active), a starting bit and both
 generation counts are flops per channel, because the register port reads
-them at any time and the generation counts must be zero after reset.
-Concurrent assertions check that no slot is read before its last write-back
-(``read_after_writeback_a``).
+them at any time and the generation counts must be zero after reset. A bank
+is open for a slot from its read until the stage that writes it back, and
+a concurrent assertion checks for every bank that no slot is read while it
+is open (``read_after_writeback_a``).
+
+Lane clock
+~~~~~~~~~~
+
+Each lane runs its pipeline, context banks, code and carrier datapaths,
+pending buffer and armed store from its own clock, gated by
+``olt_clk_gate``. The clock runs while any of these holds, and for one frame
+(12 cycles) after the last of them ends, so that the last pass finishes its
+write-backs:
+
+- a channel of the lane is waiting, active or starting
+- ``GO`` or a stop is presented at the read stage, or the staging register
+  of the lane is filled
+- the armed store or the pending buffer is written, or the pending buffer
+  holds an update
+- a code word request is queued or its response is outstanding
+- the measurement enable of a taken epoch frame is high, so that every lane
+  writes its 12 entries
+- the tracking soft reset is active
+
+The enable is formed from the lane's own inputs. Each of them is presented
+in the cycle whose clock edge it needs, and the gate passes that edge. The
+channel state, starting bits, generation counts, the hold counter and the
+slot of every stage stay on the free clock. The slot line keeps every
+lane's dump, measurement and merge slot equal to the others', which
+``olt_ctx``, the dump queue and the measurement latch rely on. After the
+hold only idle passes are in flight, so the stage registers of a stopped
+lane hold nothing that writes a bank or raises an output. The hazard
+tracking of ``read_after_writeback_a`` runs on the free clock and forgets
+every pass while the gate is closed. The dump queue and the measurement
+latch are in ``olt_ctx`` and run from the free clock.
 
 Code generator and taps
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -165,8 +239,12 @@ pass from the rate and spacing that are written back, so a merge or a commit
 moves the taps from the next sample on.
 
 Memory codes use two 32-chip buffers per channel for the primary code and
-two for the secondary code, in per-lane 24 x 32 RAMs, each with a pointer
-and valid bits in flops. When the generator enters a new word, the pointer
+two for the secondary code, each with a pointer and valid bits in flops.
+Every lane keeps its primary and its secondary words in one 24 x 32
+one-read one-write RAM each (``olt_ram_1r1w`` with ``Macro`` set, one
+``fakeregfile_32x46`` in the synthesis build), 16 RAMs and 12,288 bits in
+all. The word is read in stage 2 for the generator step of stage 3, and a
+response is written in the cycle it arrives. When the generator enters a new word, the pointer
 flips and the word after it is requested into the buffer just left. A
 channel has at most one request queued or outstanding, which is tagged with
 its slot, so responses need no order beyond the port's own. A restart while
@@ -179,14 +257,35 @@ buffer when the generator reads it (``primary_word_late_a``,
 Start and fill
 ~~~~~~~~~~~~~~
 
-The read stage that takes ``GO`` reads the whole shadow descriptor in stage
-4. The start sample ``S`` is ``START_COUNT``, or the frame count plus 128
-without ``START_AT_COUNT``. With ``START_AT_COUNT`` set, ``S`` below the
-frame count plus 128 is refused in stage 6: the channel stays idle,
-``CH_LATE`` is set and ``late_start_o`` pulses. Otherwise the channel
-becomes waiting, takes every field of both groups, advances both generation
-counts, and stage 6 writes ``S`` back into ``START_COUNT`` when it was
-computed.
+A start has two steps in the lane. The read stage that takes ``GO`` (the
+take) only marks the channel as starting and writes ``S0``, the take
+frame's count plus 128, into the ``start`` bank.
+The take also raises the channel's fetch request in ``olt_fetch``. The
+fetch engine of the channel's shadow bank picks the lowest lane of the bank
+whose staging register is free and that has a request, takes that lane's
+lowest requesting slot and reads the row. In the next cycle it fills the
+lane's staging register (``olt_stage_t``) with the start group and the
+update group, chooses a loop configuration entry and writes the row's loop
+configuration into ``olt_loop`` on ``cfg_write``. The channel's next read
+stage consumes the staging register (``stage_take``) and loads the fields
+(the load). The lane reads the fields in stage 5 of the load, so a consumed
+staging register keeps them for ten cycles and is refilled only after
+that.
+
+At the load the start sample ``S`` is ``START_COUNT`` with
+``START_AT_COUNT`` set and ``S0`` otherwise. With ``START_AT_COUNT`` set and
+``START_COUNT`` below ``S0`` the start is refused in stage 6: the channel
+returns to idle, ``CH_LATE`` is set and ``late_start_o`` pulses. Otherwise
+the channel becomes waiting, takes every field of both groups, advances
+both generation counts, and stage 6 raises the ``START_COUNT`` write-back
+when it computed ``S``. ``olt_shadow`` keeps one write-back per lane and
+serves it as a read-modify-write, so the lane never waits. A channel has no
+rewind, fill or code word request before its load.
+
+A stop taken between the take and the load clears the fetch request. A
+staging register that was already filled is consumed at the channel's next
+read stage and dropped, which is also the read stage that takes a new
+``GO``, so a stale fill never reaches a later start.
 
 While waiting, the channel first steps its generator chip and secondary
 index back by 21 chips, one per frame, to reach the chip whose LFSR states
@@ -200,18 +299,44 @@ long before the fill begins.
 Commit and merge
 ~~~~~~~~~~~~~~~~
 
-``ARM`` is sampled in the read stage. When that sample turns out to be the
-last of its integration (stage 4), the lane reads the update group and, in
-stage 5, takes ``INT_LEN``, ``SPACING``, loop modes and configuration, and
-each rate whose load bit is set, advancing that generation count. The
-advance from the last sample has already used the old rate (stage 2), and
-the tap offset for the first sample of the new integration uses the new
-rate and spacing. ``ARM`` clears in stage 5.
+A ``CH_CTRL`` write that sets ``ARM`` on a waiting or active channel whose
+``ARM`` is clear reads the channel's row before it is answered. In the
+cycle after the read, ``olt_fetch`` writes the boundary fields
+(``olt_armed_t``: both rates with their load bits, ``INT_LEN``,
+``SPACING``, both loop modes and the new configuration selector) into the
+lane's armed store and the loop configuration into ``olt_loop``. The
+control event then leaves as for any ``CH_CTRL`` write, so ``ARM`` reaches
+the read stage ``CtrlLatency`` cycles after ``PREADY``.
 
-An update from ``olt_loop`` is written into the lane's 12-entry pending
-store in the cycle it arrives and merges in the channel's next read stage.
-Stage 1 takes lock and C/N0 and each rate whose apply bit is set and whose
-generation count matches. The merged rates drive the advance of that sample,
+The lane sees ``ARM`` only while the channel's commit-waiting bit is clear.
+When the read-stage sample turns out to be the last of its integration
+(stage 4), the lane reads the armed store and, in stage 5, takes
+``INT_LEN``, ``SPACING``, the loop modes and the selector, and each rate
+whose load bit is set, advancing that generation count. The dump that ends
+the integration carries the old selector and the ``commit`` flag. The
+commit sets the commit-waiting bit, and ``ARM`` clears when ``olt_loop``
+reports that dump on ``commit_taken`` while the bit is set. A stop clears
+both, so a ``commit_taken`` of an earlier run is ignored. The advance from
+the last sample has already used the old rate (stage 2), and the tap offset
+for the first sample of the new integration uses the new rate and spacing.
+
+``olt_loop`` keeps three configuration entries per channel. ``olt_fetch``
+tracks for every channel the entry of the running integration, the entry of
+a staged start, the entry of an armed commit and the entry of a dump still
+in the queue (held one cycle past its hand-over, while ``olt_loop`` reads
+it), and each fetch writes the lowest entry that none of them names. A fetch
+happens only on a channel whose old run is over or whose ``ARM`` is clear,
+so at most two entries are named and one is always free. The start fetch
+engines of both banks and the ``ARM`` fetch share one grant, so
+``cfg_write`` carries at most one write per cycle.
+
+An update from ``olt_loop`` is written into the lane's two-entry pending
+buffer, tagged with its slot, in the cycle it arrives and merges in the
+channel's next read stage. Updates arrive at least 8 cycles apart and wait
+at most 12 cycles, so two entries suffice (``pending_overflow_a``). Only an
+active channel merges: stage 1 takes lock and C/N0 and each rate whose apply
+bit is set and whose generation count matches, and a waiting or idle
+channel drops the whole update. The merged rates drive the advance of that sample,
 while its taps still use the stored offset. A commit in the same pass then
 overwrites a loaded rate. The merge probe and the latency maximum are fed
 from stage 2.
@@ -219,17 +344,28 @@ from stage 2.
 Dump queue
 ~~~~~~~~~~
 
-A dumping channel writes its ``olt_dump_t`` (584 bits) into its own entry
-of the lane's dump store, two banks of 12 x 292 bits. In the same cycle the
-queue pushes one order entry, the slot and a mask of the lanes that dumped,
-into a 96-entry FIFO. The output side reads the head entry, serves its lanes
-from the lowest up and presents one dump at a time on ``dump_valid_o``.
-Dumps therefore leave in order of frame, slot and lane. Each channel has
-one entry, so the queue holds at most 96 dumps and tracking never waits. A
-channel that dumps again before its previous dump has left the queue loses
-the new dump (``overflow_a``). This needs integrations shorter than the
-queue's worst drain time of 96 x 8 cycles (64 frames), far below a code
-period.
+A dumping channel writes its ``olt_dump_t`` (394 bits) into its own entry
+of the lane's dump store. Each lane has one store, a one-port RAM of 12
+entries (``olt_ram_1p`` with ``Macro`` set, two ``fakeram7_64x256`` in the
+synthesis build), and all lanes write on the same slot in a cycle. In the
+same cycle the queue pushes one order entry, the slot and a mask of the
+lanes that dumped, into a 96-entry FIFO in flops. A push into an empty FIFO
+goes straight to the head register when it is free.
+
+The output side reads the store of the head's lowest remaining lane at the
+head's slot and presents the entry on ``dump_o`` one cycle later. It issues
+a read only when the output is empty or taken in that cycle, so the store
+holds the presented word while ``dump_ready_i`` is low. A lane write has
+priority over a read of the same store, and the read is repeated in the
+next cycle. A lane writes its store in at most 12 consecutive cycles, so a
+read waits at most 12 cycles (``read_wait_a``). Dumps leave in order of
+frame, slot and lane.
+
+Each channel has one entry, so the queue holds at most 96 dumps and
+tracking never waits. A channel that dumps again before its previous dump
+has been read loses the new dump (``overflow_a``). This needs integrations
+shorter than the queue's worst drain time of 96 x 8 + 12 cycles (65
+frames), far below a code period.
 
 Measurement latch
 ~~~~~~~~~~~~~~~~~
@@ -241,39 +377,88 @@ advances the sequence number. A taken epoch enables the entry write of every
 lane for the twelve slots of that frame. Each lane writes its entry in stage
 2 from the stage-1 values of the sample, and ``meas_valid_o`` rises after
 slot 11 has been written. ``olt_dma`` reads an entry one cycle after
-``meas_rd_en_i``. An assertion checks that every entry of a record was
+``meas_rd_en_i``.
+
+Each lane keeps its 12 entries in a one-port RAM of 256-bit words
+(``olt_ram_1p`` with ``Macro`` set, one ``fakeram7_64x256`` in the synthesis
+build). The header (count, sequence number, dropped count and valid mask)
+stays in flops. Entries are written only while the record fills and read
+only while ``meas_valid_o`` is high, which rises after the last write, so
+the two never meet on the port (``port_shared_a``). An assertion checks that every entry of a record was
 written in its epoch frame (``entry_one_sample_a``).
 
 Registers and hand-off
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``olt_ctx`` answers an access one cycle after it sees the request, or later
-for descriptor words while a lane uses the shadow port. ``olt_regs``
-completes the APB transfer with ``PREADY`` in the cycle after that answer.
-A ``CH_CTRL`` write travels through three event registers, so ``GO``,
-``ARM`` and a stop reach a read stage exactly ``CtrlLatency`` cycles after
-``PREADY``. While an event is on its way, descriptor accesses wait, so
+``olt_ctx`` answers a register access one cycle after it sees the request,
+or later for descriptor words, which go through the shadow port.
+``olt_regs`` completes the APB transfer with ``PREADY`` in the cycle after
+that answer. A ``CH_CTRL`` write travels through three event registers, so
+``GO``, ``ARM`` and a stop reach a read stage exactly ``CtrlLatency`` cycles
+after ``PREADY``. While an event is on its way, descriptor accesses wait, so
 their ``ARM`` and idle checks see it. The channel registers at 0x600 always
-answer in the second access cycle. Descriptor words of a channel whose start
-is being taken (stages 0 to 6) also wait, so a read after the start returns
-the ``START_COUNT`` it wrote back.
+answer in the second access cycle.
 
-The shadow RAMs have no reset, so after reset ``olt_shadow`` writes zero into
-every descriptor word, one slot of all words per cycle, and descriptor
-accesses and hand-offs wait the 12 cycles this takes.
+A channel's 23 descriptor words are one row of 736 bits. Lanes 0 to 3 use
+bank 0 and lanes 4 to 7 bank 1, each an ``olt_ram_1p`` macro of 48 rows. A
+descriptor read reads the row and returns the word in the next cycle. A
+word write reads the row and, in the next cycle, writes it back with the
+word merged and its reserved bits cleared. The bank does nothing else
+between the two, so the merge never loses a ``START_COUNT`` write-back.
+After reset ``olt_shadow`` writes zeros into one row of each bank per cycle,
+and descriptor accesses and hand-offs wait the 48 cycles this takes.
+
+Each bank's port serves, by fixed priority:
+
+.. list-table:: Shadow port priority
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Order
+     - Request
+     - Port cycles
+   * - 1
+     - ``START_COUNT`` write-back of a lane
+     - 2 (read, merged write)
+   * - 2
+     - Hand-off row write
+     - 1
+   * - 3
+     - Register read, word write or ``ARM`` fetch
+     - 1, or 2 for a write
+   * - 4
+     - Start fetch
+     - 1
+
+A register access is started only in a cycle where the bank's start fetch
+has not already waited for one register access, so neither starves. The
+``ARM`` fetch and the start fetches of both banks need the configuration
+grant as well, which goes to the ``ARM`` fetch first and to the banks in
+turn. A register access waits at most for four write-backs, one hand-off
+and one start fetch (11 cycles) on top of the control events, well inside
+the 64-cycle stall bound (``access_bound_a``).
 
 The hand-off port copies the free set (pooled, idle, no ``GO`` pending) into
-a register, picks the lowest channel in the next cycle, and writes all 23
-descriptor words in the third, together with clearing the pool bit. ``done``
-follows one cycle later and the channel's ``GO`` reaches its read stage
-``CtrlLatency`` cycles after ``done``.
+a register, picks the lowest channel in the next cycle, and requests the
+bank port for the row write in the third, together with clearing the pool
+bit. ``done`` follows one cycle after the write and the channel's ``GO``
+reaches its read stage ``CtrlLatency`` cycles after ``done``. From there the
+start is taken and fetched as for a register ``GO``, and a hand-off never
+writes a staging register.
 
 The tracking soft reset kills every pipeline stage for twelve cycles, sets
-every channel idle, clears ``GO``, stop and ``ARM`` flags and pending
-updates, flushes the dump queue and releases the measurement latch.
-Descriptors, ``CH_POOL``, ``CH_LATE``, ``LATENCY_MAX``, the sequence number
-and the drop count keep their values. Code word responses that arrive
-afterwards are absorbed.
+every channel idle, clears ``GO``, stop, ``ARM`` and commit-waiting flags,
+fetch requests, staging registers, waiting write-backs and pending updates,
+and releases the measurement latch. The dump queue is not flushed. The kill
+reaches ``srst_req_i`` in the cycle in which the write completes, and a
+dump leaves the lane in stage 5 only if no kill cycle falls in stages 0 to
+4, so a dump whose read stage is five or more cycles before the write's
+completion reaches the queue and the loop engine. Its update later meets an
+idle channel and is dropped. A
+read-modify-write already started on a shadow bank completes. Descriptors,
+``CH_POOL``, ``CH_LATE``, ``LATENCY_MAX``, the sequence number and the drop
+count keep their values. Code word responses that arrive afterwards are
+absorbed.
 
 Decisions where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -286,20 +471,27 @@ Decisions where the specification is open
      - Behaviour
    * - ``GO``, the state field and ``CH_ACTIVE`` after a ``GO`` write
      - Follow the write at once: a start on its way reads as waiting and a
-       stop on its way as idle; a refused late start clears them
+       stop on its way as idle; a refused late start clears them at its
+       load
    * - ``GO`` written 0 before the start is taken
      - Cancels the start; no late check and no ``CH_LATE``
    * - ``GO`` written 1 while a stop is on its way
      - Starts the channel again at the first read stage after the stop
+   * - ``GO`` written 1 after the stop is taken, while the lane's state
+       still reads active
+     - ``olt_ctx_flags`` holds a stopping flag from the stop's take until
+       the lane's state reads idle. The channel counts as idle for ``GO``
+       writes and reads idle, or waiting once ``GO`` is set, so the write
+       starts it at the next read stage
    * - ``ARM`` while a stop is on its way
      - Refused, as on an idle channel
-   * - Start-group write after ``GO``, before the state reads waiting
-     - Taken by that start or not; the order is free
+   * - Start-group or update-group write after ``GO``, before the load
+     - Taken by that start when it reaches the row before the start fetch
    * - ``ARM`` while a start is pending
      - Accepted, and commits at the first boundary after the start
    * - LFSR with 0 or more than 14 stages
      - Outputs 0
-   * - Update for an idle channel, or one stopping in that slot
+   * - Update for an idle or waiting channel, or one stopping in that slot
      - Discarded without a merge, no probe event
    * - ``LATENCY_MAX``
      - Taken at merges of the first update after each dump, 16 bits; a
@@ -357,7 +549,12 @@ covers LFSR and memory codes with secondary codes, BOC, all spacings, five
 lanes dumping in one cycle, a commit, stop and automatic restart, a late
 start, hand-off, an epoch drop, ``LATENCY_MAX`` and the soft reset. The
 stress sequence starts all 96 channels on one sample with a loop stand-in
-that accepts one dump every 8 cycles and answers 150 cycles later.
+that accepts one dump every 8 cycles and answers 150 cycles later, then
+arms all 96 channels between two boundaries so that they commit on one
+sample. The stand-in keeps the configuration entries written on
+``cfg_write``, checks that every dump names an entry holding the
+configuration of its integration, and answers each ``commit`` dump on
+``commit_taken``.
 
 .. list-table:: Debug bench results (``dv/unit/track/run.sh``, seed 1)
    :header-rows: 1
@@ -366,11 +563,12 @@ that accepts one dump every 8 cycles and answers 150 cycles later.
    * - Sequence
      - Result
    * - Directed
-     - 831 checks passed, 0 failed: 107 dumps, 106 merges, 3 records, 1
+     - 938 checks passed, 0 failed: 107 dumps, 106 merges, 3 records, 1
        drop
    * - Stress
-     - 3,023 checks passed, 0 failed: 313 dumps; ``LATENCY_MAX`` 77
-       frames (924 cycles)
+     - 5,073 checks passed, 0 failed: 732 dumps; ``LATENCY_MAX`` 79
+       frames (948 cycles); 96 commits on one sample, every ``ARM`` clear
+       800 frames later
 
 The channel model in the bench was written from the interface specification
 by the designer of the RTL, so it is not an independent reference.

@@ -16,14 +16,20 @@ module olt_code
     input logic                           s1_start_i,
     input logic                           s1_rewind_i,
     input logic         [  RateWidth-1:0] s1_rate_i,
+    // Records arrive whole, and only the generator fields are taken
     /* verilator lint_off UNUSEDSIGNAL */
     input olt_ctx_dyn_t                   s1_dyn_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [OffsetWidth-1:0] s1_offset_i,
-    input olt_ctx_sig_t                   s1_sig_i,
 
     // Stage 2
     input logic s2_fill_i,
+    input logic s2_boc_i,
+
+    // Stage 3 generator configuration from its context bank
+    /* verilator lint_off UNUSEDSIGNAL */
+    input olt_ctx_sig_t s3_sig_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Stage 3 and 4
     output logic [NumTaps-1:0] s3_replica_o,
@@ -47,7 +53,10 @@ module olt_code
     // Code SRAM port
     output olt_code_req_t code_req_o,
     input  logic          code_ready_i,
-    input  olt_code_rsp_t code_rsp_i
+    input  olt_code_rsp_t code_rsp_i,
+
+    // A word request is queued or its response is outstanding
+    output logic fetch_busy_o
 );
 
   `include "olt_assert.svh"
@@ -61,6 +70,26 @@ module olt_code
   localparam logic [CodeAddrWidth-1:0] SecondaryWordBase = CodeAddrWidth'(SecondaryBase);
 
   typedef logic signed [TapWidth-1:0] tap_t;
+
+  // Context fields the generator stages use
+  typedef struct packed {
+    logic [ChipWidth-1:0] chip;
+    logic [SecIndexWidth-1:0] sec;
+    logic [ChipWidth-1:0] gen_chip;
+    logic [SecIndexWidth-1:0] gen_sec;
+    logic [1:0][LfsrWidth-1:0] lfsr;
+    logic [HistoryLength-1:0] history;
+    olt_need_t need;
+  } gen_state_t;
+
+  // Signal fields of the fetch stage
+  typedef struct packed {
+    olt_code_src_e code_src;
+    logic [MemSlotWidth-1:0] mem_slot;
+    logic [SecSlotWidth-1:0] sec_slot;
+    logic [ChipWidth-1:0] code_len;
+    logic [SecLenWidth-1:0] sec_len;
+  } fetch_cfg_t;
 
   // LFSR step and output
   function automatic logic [LfsrWidth-1:0] lfsr_step(
@@ -123,11 +152,8 @@ module olt_code
   logic [SlotWidth-1:0] s2_slot_q;
   logic [NumTaps-1:0][TapIntWidth:0] s2_tap_pos_q;
   logic [RateWidth-1:0] s2_rate_q;
-  // Records travel whole, and each stage uses its own fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  olt_ctx_dyn_t s2_dyn_q;
-  olt_ctx_sig_t s2_sig_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [FracWidth-1:0] s2_frac_q;
+  gen_state_t s2_gen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,11 +173,19 @@ module olt_code
   end
 
   always_ff @(posedge clk_i) begin
-    s2_slot_q    <= s1_slot_i;
+    s2_slot_q <= s1_slot_i;
     s2_tap_pos_q <= tap_pos;
-    s2_rate_q    <= s1_rate_i;
-    s2_dyn_q     <= s1_dyn_i;
-    s2_sig_q     <= s1_sig_i;
+    s2_rate_q <= s1_rate_i;
+    s2_frac_q <= s1_dyn_i.frac;
+    s2_gen_q <= '{
+        chip: s1_dyn_i.chip,
+        sec: s1_dyn_i.sec,
+        gen_chip: s1_dyn_i.gen_chip,
+        gen_sec: s1_dyn_i.gen_sec,
+        lfsr: s1_dyn_i.lfsr,
+        history: s1_dyn_i.history,
+        need: s1_dyn_i.need
+    };
   end
 
   // Stage 2: replica bits from the history
@@ -165,16 +199,16 @@ module olt_code
           (TapIntWidth + 1)'(CodeLead);
       chip_bit = 1'b0;
       if (index >= 0 && index < (TapIntWidth + 1)'(HistoryLength)) begin
-        chip_bit = s2_dyn_q.history[index[$clog2(HistoryLength)-1:0]];
+        chip_bit = s2_gen_q.history[index[$clog2(HistoryLength)-1:0]];
       end
-      replica[t] = chip_bit ^ (s2_sig_q.boc && s2_tap_pos_q[t][0]);
+      replica[t] = chip_bit ^ (s2_boc_i && s2_tap_pos_q[t][0]);
     end
   end
 
   // Stage 2: code NCO advance
   logic [FracWidth:0] frac_sum;
 
-  assign frac_sum = {1'b0, s2_dyn_q.frac} + {1'b0, s2_rate_q};
+  assign frac_sum = {1'b0, s2_frac_q} + {1'b0, s2_rate_q};
 
   // Stage 2: read the current code words
   logic [BufferAddrWidth-1:0] primary_raddr;
@@ -192,10 +226,7 @@ module olt_code
   logic s3_rewind_last_q;
   logic [SlotWidth-1:0] s3_slot_q;
   logic [FracWidth-1:0] s3_frac_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  olt_ctx_dyn_t s3_dyn_q;
-  olt_ctx_sig_t s3_sig_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  gen_state_t s3_gen_q;
   logic [1:0] s3_word_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -218,9 +249,8 @@ module olt_code
 
   always_ff @(posedge clk_i) begin
     s3_slot_q <= s2_slot_q;
-    s3_frac_q <= s2_act_q ? frac_sum[FracWidth-1:0] : s2_dyn_q.frac;
-    s3_dyn_q <= s2_dyn_q;
-    s3_sig_q <= s2_sig_q;
+    s3_frac_q <= s2_act_q ? frac_sum[FracWidth-1:0] : s2_frac_q;
+    s3_gen_q <= s2_gen_q;
     s3_word_valid_q <= {
       word_valid_q[s2_slot_q][WordSecondary][pointer_q[s2_slot_q][WordSecondary]],
       word_valid_q[s2_slot_q][WordPrimary][pointer_q[s2_slot_q][WordPrimary]]
@@ -243,10 +273,10 @@ module olt_code
     return index + SecIndexWidth'(1);
   endfunction
 
-  assign chip_inc  = s3_dyn_q.chip + ChipWidth'(1);
-  assign epoch     = s3_step_q && chip_inc >= s3_sig_q.code_len;
-  assign chip_next = s3_step_q ? (epoch ? '0 : chip_inc) : s3_dyn_q.chip;
-  assign sec_next  = epoch ? sec_step(s3_dyn_q.sec, s3_sig_q.sec_len) : s3_dyn_q.sec;
+  assign chip_inc  = s3_gen_q.chip + ChipWidth'(1);
+  assign epoch     = s3_step_q && chip_inc >= s3_sig_i.code_len;
+  assign chip_next = s3_step_q ? (epoch ? '0 : chip_inc) : s3_gen_q.chip;
+  assign sec_next  = epoch ? sec_step(s3_gen_q.sec, s3_sig_i.sec_len) : s3_gen_q.sec;
 
   // Stage 3: generator fill or step, and the rewind before the fill
   logic gen_op;
@@ -263,61 +293,61 @@ module olt_code
   logic enter_secondary;
 
   assign gen_op = s3_step_q || s3_fill_q;
-  assign primary_multi = s3_sig_q.code_src == CodeMemory && s3_sig_q.code_len > ChipWidth'(32);
-  assign secondary_multi = s3_sig_q.sec_len > SecLenWidth'(32);
+  assign primary_multi = s3_sig_i.code_src == CodeMemory && s3_sig_i.code_len > ChipWidth'(32);
+  assign secondary_multi = s3_sig_i.sec_len > SecLenWidth'(32);
 
   always_comb begin
     logic primary_bit;
     logic secondary_bit;
-    if (s3_sig_q.code_src == CodeMemory) begin
-      primary_bit = primary_word[s3_dyn_q.gen_chip[4:0]];
+    if (s3_sig_i.code_src == CodeMemory) begin
+      primary_bit = primary_word[s3_gen_q.gen_chip[4:0]];
     end else begin
-      primary_bit = lfsr_out(s3_dyn_q.lfsr[0], s3_sig_q.lfsr[0].stages) ^
-          lfsr_out(s3_dyn_q.lfsr[1], s3_sig_q.lfsr[1].stages);
+      primary_bit = lfsr_out(s3_gen_q.lfsr[0], s3_sig_i.lfsr[0].stages) ^
+          lfsr_out(s3_gen_q.lfsr[1], s3_sig_i.lfsr[1].stages);
     end
-    secondary_bit = s3_sig_q.sec_len != '0 && secondary_word[s3_dyn_q.gen_sec[4:0]];
+    secondary_bit = s3_sig_i.sec_len != '0 && secondary_word[s3_gen_q.gen_sec[4:0]];
     gen_bit = primary_bit ^ secondary_bit;
   end
 
   always_comb begin
-    gen_inc = s3_dyn_q.gen_chip + ChipWidth'(1);
-    gen_chip_next = s3_dyn_q.gen_chip;
-    gen_sec_next = s3_dyn_q.gen_sec;
+    gen_inc = s3_gen_q.gen_chip + ChipWidth'(1);
+    gen_chip_next = s3_gen_q.gen_chip;
+    gen_sec_next = s3_gen_q.gen_sec;
     gen_wrap = 1'b0;
-    lfsr_next = s3_dyn_q.lfsr;
-    history_next = s3_dyn_q.history;
+    lfsr_next = s3_gen_q.lfsr;
+    history_next = s3_gen_q.history;
     enter_primary = 1'b0;
     enter_secondary = 1'b0;
     if (gen_op) begin
-      gen_wrap = gen_inc >= s3_sig_q.code_len;
+      gen_wrap = gen_inc >= s3_sig_i.code_len;
       gen_chip_next = gen_wrap ? '0 : gen_inc;
-      history_next = {gen_bit, s3_dyn_q.history[HistoryLength-1:1]};
+      history_next = {gen_bit, s3_gen_q.history[HistoryLength-1:1]};
       for (int unsigned i = 0; i < 2; i++) begin
-        if (gen_wrap || (s3_sig_q.lfsr[i].reset_chip != '0 &&
-                         gen_chip_next == s3_sig_q.lfsr[i].reset_chip)) begin
-          lfsr_next[i] = s3_sig_q.lfsr[i].init;
+        if (gen_wrap || (s3_sig_i.lfsr[i].reset_chip != '0 &&
+                         gen_chip_next == s3_sig_i.lfsr[i].reset_chip)) begin
+          lfsr_next[i] = s3_sig_i.lfsr[i].init;
         end else begin
           lfsr_next[i] =
-              lfsr_step(s3_dyn_q.lfsr[i], s3_sig_q.lfsr[i].taps, s3_sig_q.lfsr[i].stages);
+              lfsr_step(s3_gen_q.lfsr[i], s3_sig_i.lfsr[i].taps, s3_sig_i.lfsr[i].stages);
         end
       end
       if (gen_wrap) begin
-        gen_sec_next = sec_step(s3_dyn_q.gen_sec, s3_sig_q.sec_len);
+        gen_sec_next = sec_step(s3_gen_q.gen_sec, s3_sig_i.sec_len);
       end
       enter_primary   = primary_multi && gen_chip_next[4:0] == 5'd0;
       enter_secondary = secondary_multi && gen_wrap && gen_sec_next[4:0] == 5'd0;
     end else if (s3_rewind_q) begin
-      if (s3_dyn_q.gen_chip == '0) begin
-        gen_chip_next = s3_sig_q.code_len - ChipWidth'(1);
-        if (s3_dyn_q.gen_sec != '0) begin
-          gen_sec_next = s3_dyn_q.gen_sec - SecIndexWidth'(1);
-        end else if (s3_sig_q.sec_len != '0) begin
-          gen_sec_next = SecIndexWidth'(s3_sig_q.sec_len - SecLenWidth'(1));
+      if (s3_gen_q.gen_chip == '0) begin
+        gen_chip_next = s3_sig_i.code_len - ChipWidth'(1);
+        if (s3_gen_q.gen_sec != '0) begin
+          gen_sec_next = s3_gen_q.gen_sec - SecIndexWidth'(1);
+        end else if (s3_sig_i.sec_len != '0) begin
+          gen_sec_next = SecIndexWidth'(s3_sig_i.sec_len - SecLenWidth'(1));
         end else begin
           gen_sec_next = '1;
         end
       end else begin
-        gen_chip_next = s3_dyn_q.gen_chip - ChipWidth'(1);
+        gen_chip_next = s3_gen_q.gen_chip - ChipWidth'(1);
       end
     end
   end
@@ -335,9 +365,7 @@ module olt_code
   logic [1:0][LfsrWidth-1:0] s4_lfsr_q;
   logic [HistoryLength-1:0] s4_history_q;
   olt_need_t s4_need_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  olt_ctx_sig_t s4_sig_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  fetch_cfg_t s4_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,8 +392,14 @@ module olt_code
     s4_gen_sec_q <= gen_sec_next;
     s4_lfsr_q <= lfsr_next;
     s4_history_q <= history_next;
-    s4_need_q <= s3_dyn_q.need;
-    s4_sig_q <= s3_sig_q;
+    s4_need_q <= s3_gen_q.need;
+    s4_cfg_q <= '{
+        code_src: s3_sig_i.code_src,
+        mem_slot: s3_sig_i.mem_slot,
+        sec_slot: s3_sig_i.sec_slot,
+        code_len: s3_sig_i.code_len,
+        sec_len: s3_sig_i.sec_len
+    };
   end
 
   // Stage 4: raise the fetch needs and pick one request
@@ -380,22 +414,22 @@ module olt_code
   logic [CodeAddrWidth-1:0] secondary_base;
 
   assign primary_cur = s4_gen_chip_q[ChipWidth-1:5];
-  assign primary_last = WordIndexWidth'((s4_sig_q.code_len - ChipWidth'(1)) >> 5);
+  assign primary_last = WordIndexWidth'((s4_cfg_q.code_len - ChipWidth'(1)) >> 5);
   assign primary_after = primary_cur >= primary_last ? '0 : primary_cur + WordIndexWidth'(1);
   assign secondary_cur = s4_gen_sec_q[SecIndexWidth-1:5];
-  assign secondary_last = SecWordWidth'((s4_sig_q.sec_len - SecLenWidth'(1)) >> 5);
+  assign secondary_last = SecWordWidth'((s4_cfg_q.sec_len - SecLenWidth'(1)) >> 5);
   assign secondary_after = secondary_cur >= secondary_last ? '0 : secondary_cur + SecWordWidth'(1);
-  assign primary_base = CodeAddrWidth'({s4_sig_q.mem_slot, 8'd0}) +
-      CodeAddrWidth'({s4_sig_q.mem_slot, 6'd0});
-  assign secondary_base = SecondaryWordBase + CodeAddrWidth'({s4_sig_q.sec_slot, 5'd0});
+  assign primary_base = CodeAddrWidth'({s4_cfg_q.mem_slot, 8'd0}) +
+      CodeAddrWidth'({s4_cfg_q.mem_slot, 6'd0});
+  assign secondary_base = SecondaryWordBase + CodeAddrWidth'({s4_cfg_q.sec_slot, 5'd0});
 
   always_comb begin
     need = s4_need_q;
     if (s4_rewind_last_q) begin
-      need.pri_cur  = s4_sig_q.code_src == CodeMemory;
-      need.pri_next = s4_sig_q.code_src == CodeMemory && s4_sig_q.code_len > ChipWidth'(32);
-      need.sec_cur  = s4_sig_q.sec_len != '0;
-      need.sec_next = s4_sig_q.sec_len > SecLenWidth'(32);
+      need.pri_cur  = s4_cfg_q.code_src == CodeMemory;
+      need.pri_next = s4_cfg_q.code_src == CodeMemory && s4_cfg_q.code_len > ChipWidth'(32);
+      need.sec_cur  = s4_cfg_q.sec_len != '0;
+      need.sec_next = s4_cfg_q.sec_len > SecLenWidth'(32);
     end
     if (s4_enter_primary_q) begin
       need.pri_next = 1'b1;
@@ -518,10 +552,11 @@ module olt_code
   end
 
   assign code_req_o.valid = fifo_count_q != '0;
-  assign code_req_o.tag   = fifo_q[fifo_rd_q][CodeAddrWidth+:SlotWidth];
-  assign code_req_o.addr  = fifo_q[fifo_rd_q][CodeAddrWidth-1:0];
+  assign fetch_busy_o = fifo_count_q != '0 || inflight_q != '0;
+  assign code_req_o.tag = fifo_q[fifo_rd_q][CodeAddrWidth+:SlotWidth];
+  assign code_req_o.addr = fifo_q[fifo_rd_q][CodeAddrWidth-1:0];
 
-  // Response into the word buffers
+  // Response into the word buffers, one 1R1W macro per kind and lane
   logic [SlotWidth-1:0] rsp_slot;
   logic rsp_keep;
   logic [BufferAddrWidth-1:0] rsp_addr;
@@ -531,12 +566,12 @@ module olt_code
       !(s1_valid_i && s1_start_i && s1_slot_i == rsp_slot);
   assign rsp_addr = BufferAddrWidth'({rsp_slot, inflight_entry_q[rsp_slot]});
 
-  olt_bank_ram #(
+  olt_ram_1r1w #(
       .Width(32),
-      .Depth(BufferDepth)
+      .Depth(BufferDepth),
+      .Macro(1'b1)
   ) u_primary (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
       .we_i   (rsp_keep && inflight_kind_q[rsp_slot] == WordPrimary),
       .waddr_i(rsp_addr),
       .wdata_i(code_rsp_i.data),
@@ -545,12 +580,12 @@ module olt_code
       .rdata_o(primary_word)
   );
 
-  olt_bank_ram #(
+  olt_ram_1r1w #(
       .Width(32),
-      .Depth(BufferDepth)
+      .Depth(BufferDepth),
+      .Macro(1'b1)
   ) u_secondary (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
       .we_i   (rsp_keep && inflight_kind_q[rsp_slot] == WordSecondary),
       .waddr_i(rsp_addr),
       .wdata_i(code_rsp_i.data),
@@ -615,10 +650,10 @@ module olt_code
 
   // A word must be in its buffer before the generator reaches it
   `OLT_ASSERT(primary_word_late_a,
-              !(gen_op && s3_sig_q.code_src == CodeMemory) || s3_word_valid_q[WordPrimary], clk_i,
+              !(gen_op && s3_sig_i.code_src == CodeMemory) || s3_word_valid_q[WordPrimary], clk_i,
               rst_ni)
   `OLT_ASSERT(secondary_word_late_a,
-              !(gen_op && s3_sig_q.sec_len != '0) || s3_word_valid_q[WordSecondary], clk_i, rst_ni)
+              !(gen_op && s3_sig_i.sec_len != '0) || s3_word_valid_q[WordSecondary], clk_i, rst_ni)
   `OLT_ASSERT(fill_and_step_a, !(s3_step_q && s3_fill_q), clk_i, rst_ni)
   `OLT_ASSERT(fifo_bound_a, fifo_count_q <= (FifoPtrWidth + 1)'(NumSlots), clk_i, rst_ni)
   `OLT_ASSERT(response_expected_a, !code_rsp_i.valid || inflight_q[rsp_slot], clk_i, rst_ni)

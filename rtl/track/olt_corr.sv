@@ -9,16 +9,16 @@ module olt_corr
     input logic kill_i,
 
     // Stage 1
-    input logic                          s1_valid_i,
-    input logic                          s1_act_i,
-    input logic         [PhaseWidth-1:0] s1_phase_i,
-    input logic signed  [ RateWidth-1:0] s1_rate_i,
-    input logic signed  [CycleWidth-1:0] s1_cycles_i,
-    input olt_sample_t                   s1_sample_i,
-    input olt_ctx_acc_t                  s1_acc_i,
+    input logic                         s1_valid_i,
+    input logic                         s1_act_i,
+    input logic        [PhaseWidth-1:0] s1_phase_i,
+    input logic signed [ RateWidth-1:0] s1_rate_i,
+    input logic signed [CycleWidth-1:0] s1_cycles_i,
+    input olt_sample_t                  s1_sample_i,
 
     // Stage 3
-    input logic [NumTaps-1:0] s3_replica_i,
+    input logic         [NumTaps-1:0] s3_replica_i,
+    input olt_ctx_acc_t               s3_acc_i,
 
     // Stage 4
     output logic         [PhaseWidth-1:0] s4_phase_o,
@@ -85,7 +85,6 @@ module olt_corr
   logic signed [CycleWidth-1:0] s2_cycles_q;
   mix_t s2_mix_i_q;
   mix_t s2_mix_q_q;
-  olt_ctx_acc_t s2_acc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,7 +100,6 @@ module olt_corr
     s2_cycles_q <= s1_cycles_i;
     s2_mix_i_q  <= mix_i;
     s2_mix_q_q  <= mix_q;
-    s2_acc_q    <= s1_acc_i;
   end
 
   // Stage 2: phase advance and its wrap
@@ -120,7 +118,6 @@ module olt_corr
   logic signed [CycleWidth-1:0] s3_cycles_q;
   mix_t s3_mix_i_q;
   mix_t s3_mix_q_q;
-  olt_ctx_acc_t s3_acc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,10 +134,10 @@ module olt_corr
     s3_cycles_q <= s2_cycles_q;
     s3_mix_i_q  <= s2_mix_i_q;
     s3_mix_q_q  <= s2_mix_q_q;
-    s3_acc_q    <= s2_acc_q;
   end
 
-  // Stage 3: cycle count and code wipe-off into the accumulators
+  // Stage 3: cycle count and code wipe-off into the accumulators, which the
+  // context delivers in this stage
   logic signed [CycleWidth-1:0] cycles_step;
   olt_ctx_acc_t acc_next;
 
@@ -151,11 +148,11 @@ module olt_corr
     logic [AccWidth:0] sum_q;
     sum_i = '0;
     sum_q = '0;
-    acc_next = s3_acc_q;
+    acc_next = s3_acc_i;
     if (s3_act_q) begin
       for (int unsigned t = 0; t < NumTaps; t++) begin
-        sum_i = accumulate(s3_acc_q.corr[t].i, s3_mix_i_q, s3_replica_i[t]);
-        sum_q = accumulate(s3_acc_q.corr[t].q, s3_mix_q_q, s3_replica_i[t]);
+        sum_i = accumulate(s3_acc_i.corr[t].i, s3_mix_i_q, s3_replica_i[t]);
+        sum_q = accumulate(s3_acc_i.corr[t].q, s3_mix_q_q, s3_replica_i[t]);
         acc_next.corr[t].i = sum_i[AccWidth-1:0];
         acc_next.corr[t].q = sum_q[AccWidth-1:0];
         acc_next.saturated = acc_next.saturated || sum_i[AccWidth] || sum_q[AccWidth];
@@ -172,6 +169,6 @@ module olt_corr
   // Three-bit mixer inputs never exceed 12 in magnitude
   `OLT_ASSERT(mix_range_a, !s2_act_q || (s2_mix_i_q <= 5'sd12 && s2_mix_i_q >= -5'sd12), clk_i,
               rst_ni)
-  `OLT_ASSERT_NEVER(wrap_both_a, s3_up_q && s3_down_q, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(wrap_both_a, s3_act_q && s3_up_q && s3_down_q, clk_i, rst_ni)
 
 endmodule

@@ -32,6 +32,10 @@ module olt_ctx
     input  logic        update_valid_i,
     input  olt_update_t update_i,
 
+    // Loop configuration entries and commits taken by the loop engine
+    output olt_cfg_write_t    cfg_write_o,
+    input  olt_commit_taken_t commit_taken_i,
+
     // Measurement latch
     output logic                               meas_valid_o,
     output olt_meas_hdr_t                      meas_hdr_o,
@@ -51,26 +55,11 @@ module olt_ctx
 
   `include "olt_assert.svh"
 
-  // A register write completes on PREADY, one cycle after ready, and reaches the
-  // read stage CtrlLatency cycles later
-  localparam int unsigned CsrEventStages = CtrlLatency + 1;
-  localparam int unsigned HandoffEventStages = CtrlLatency;
   localparam int unsigned KillCycles = NumSlots;
-  localparam logic [ApbAddrWidth-1:0] DescEnd = DescBase + ApbAddrWidth'(NumChannels) * DescStride;
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned UpdateSpacing = 8;
 
   typedef logic [NumLanes-1:0][NumSlots-1:0] channel_vec_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [ChannelWidth-1:0] channel;
-    logic go;
-    logic arm;
-  } ctrl_event_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [ChannelWidth-1:0] channel;
-  } start_event_t;
 
   // Tracking soft reset
   logic [$clog2(KillCycles+1)-1:0] kill_count_q;
@@ -128,14 +117,18 @@ module olt_ctx
   end
 
   // Channel flags
-  channel_vec_t go_pend_q;
-  channel_vec_t stop_pend_q;
-  channel_vec_t arm_q;
-  channel_vec_t pool_q;
-  channel_vec_t late_q;
+  channel_vec_t go_pend;
+  channel_vec_t stop_pend;
+  channel_vec_t arm_set;
+  channel_vec_t arm_ready;
+  channel_vec_t pool;
+  channel_vec_t late;
+  channel_vec_t go_visible;
+  channel_vec_t stopping;
   channel_vec_t starting;
   channel_vec_t active;
   olt_ch_state_e [NumLanes-1:0][NumSlots-1:0] state;
+  olt_ch_state_e [NumLanes-1:0][NumSlots-1:0] state_visible;
 
   // Lane links
   logic [NumLanes-1:0] take_go;
@@ -145,9 +138,11 @@ module olt_ctx
   logic [NumLanes-1:0] start_done;
   logic [NumLanes-1:0] start_late;
   logic [NumLanes-1:0][SlotWidth-1:0] start_slot;
-  logic [NumLanes-1:0] desc_re;
-  logic [NumLanes-1:0][SlotWidth-1:0] desc_slot;
-  olt_desc_words_t [NumLanes-1:0] desc_words;
+  olt_stage_t [NumLanes-1:0] stage;
+  logic [NumLanes-1:0] stage_take;
+  logic [NumLanes-1:0] armed_we;
+  logic [NumLanes-1:0][SlotWidth-1:0] armed_slot;
+  olt_armed_t armed;
   logic [NumLanes-1:0] count_we;
   logic [NumLanes-1:0][SlotWidth-1:0] count_slot;
   logic [NumLanes-1:0][CountWidth-1:0] count_value;
@@ -198,9 +193,9 @@ module olt_ctx
         .samples_i      (frame_i.band),
         .frame_line_i   (frame_line),
         .meas_en_i      (meas_en),
-        .go_i           (go_pend_q[l][slot_i]),
-        .stop_i         (stop_pend_q[l][slot_i]),
-        .arm_i          (arm_q[l][slot_i]),
+        .go_i           (go_pend[l][slot_i]),
+        .stop_i         (stop_pend[l][slot_i]),
+        .arm_i          (arm_ready[l][slot_i]),
         .take_go_o      (take_go[l]),
         .take_stop_o    (take_stop[l]),
         .commit_done_o  (commit_done[l]),
@@ -210,9 +205,11 @@ module olt_ctx
         .start_slot_o   (start_slot[l]),
         .state_o        (state[l]),
         .starting_o     (starting[l]),
-        .desc_re_o      (desc_re[l]),
-        .desc_slot_o    (desc_slot[l]),
-        .desc_words_i   (desc_words[l]),
+        .stage_i        (stage[l]),
+        .stage_take_o   (stage_take[l]),
+        .armed_we_i     (armed_we[l]),
+        .armed_slot_i   (armed_slot[l]),
+        .armed_i        (armed),
         .count_we_o     (count_we[l]),
         .count_slot_o   (count_slot[l]),
         .count_o        (count_value[l]),
@@ -237,45 +234,111 @@ module olt_ctx
 
     for (genvar s = 0; s < NumSlots; s++) begin : g_active
       assign active[l][s] = state[l][s] != ChIdle;
+      assign state_visible[l][s] = stopping[l][s] ? ChIdle : state[l][s];
     end
   end
 
   // Shadow descriptors
+  logic handoff_req;
+  logic handoff_grant;
   logic handoff_we;
   logic [LaneWidth-1:0] handoff_lane_q;
   logic [SlotWidth-1:0] handoff_slot_q;
   olt_desc_words_t handoff_words;
-  logic csr_desc_re;
-  logic csr_desc_we;
+  logic csr_shadow_read;
+  logic csr_shadow_write;
+  logic csr_shadow_fetch;
+  logic csr_grant;
+  logic csr_row_done;
+  olt_desc_words_t csr_row;
   logic [LaneWidth-1:0] csr_lane;
   logic [SlotWidth-1:0] csr_slot;
   logic [DescWordWidth-1:0] csr_word;
-  logic [31:0] csr_desc_rdata;
-  logic [NumLanes-1:0] shadow_write_busy;
   logic shadow_ready;
+  logic [NumBanks-1:0] fetch_req;
+  logic [NumBanks-1:0][LaneWidth-1:0] fetch_lane;
+  logic [NumBanks-1:0][SlotWidth-1:0] fetch_slot;
+  logic [NumBanks-1:0] fetch_grant;
+  logic [NumBanks-1:0] fetch_done;
+  olt_desc_words_t [NumBanks-1:0] fetch_row;
 
-  olt_shadow u_shadow (
+  olt_shadow #(
+      .NumBanks(NumBanks)
+  ) u_shadow (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .lane_re_i      (desc_re),
-      .lane_slot_i    (desc_slot),
-      .lane_words_o   (desc_words),
+      .kill_i         (kill),
+      .ready_o        (shadow_ready),
       .count_we_i     (count_we),
       .count_slot_i   (count_slot),
       .count_i        (count_value),
-      .handoff_we_i   (handoff_we),
+      .handoff_req_i  (handoff_req),
       .handoff_lane_i (handoff_lane_q),
       .handoff_slot_i (handoff_slot_q),
-      .handoff_words_i(handoff_words),
-      .csr_re_i       (csr_desc_re),
-      .csr_we_i       (csr_desc_we),
+      .handoff_row_i  (handoff_words),
+      .handoff_grant_o(handoff_grant),
+      .csr_read_i     (csr_shadow_read),
+      .csr_write_i    (csr_shadow_write),
+      .csr_fetch_i    (csr_shadow_fetch),
       .csr_lane_i     (csr_lane),
       .csr_slot_i     (csr_slot),
       .csr_word_i     (csr_word),
       .csr_wdata_i    (csr_req_i.wdata),
-      .csr_rdata_o    (csr_desc_rdata),
-      .write_busy_o   (shadow_write_busy),
-      .ready_o        (shadow_ready)
+      .csr_grant_o    (csr_grant),
+      .csr_done_o     (csr_row_done),
+      .csr_row_o      (csr_row),
+      .fetch_req_i    (fetch_req),
+      .fetch_lane_i   (fetch_lane),
+      .fetch_slot_i   (fetch_slot),
+      .fetch_grant_o  (fetch_grant),
+      .fetch_done_o   (fetch_done),
+      .fetch_row_o    (fetch_row)
+  );
+
+  // Start and ARM fetches
+  logic arm_fetch_done;
+  logic [NumLanes-1:0][CfgSelectWidth-1:0] dump_select;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_dump_select
+    assign dump_select[l] = dump[l].cfg_select;
+  end
+
+  olt_fetch #(
+      .NumBanks(NumBanks)
+  ) u_fetch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .kill_i            (kill),
+      .slot_i            (slot_i),
+      .take_go_i         (take_go),
+      .take_stop_i       (take_stop),
+      .stage_take_i      (stage_take),
+      .starting_i        (starting),
+      .start_done_i      (start_done),
+      .start_late_i      (start_late),
+      .start_slot_i      (start_slot),
+      .commit_done_i     (commit_done),
+      .commit_slot_i     (commit_slot),
+      .dump_valid_i      (dump_valid),
+      .dump_slot_i       (dump_slot[0]),
+      .dump_select_i     (dump_select),
+      .handover_i        (dump_valid_o && dump_ready_i),
+      .handover_channel_i(dump_o.channel),
+      .fetch_req_o       (fetch_req),
+      .fetch_lane_o      (fetch_lane),
+      .fetch_slot_o      (fetch_slot),
+      .fetch_grant_i     (fetch_grant),
+      .fetch_done_i      (fetch_done),
+      .fetch_row_i       (fetch_row),
+      .arm_done_i        (arm_fetch_done),
+      .arm_lane_i        (csr_lane),
+      .arm_slot_i        (csr_slot),
+      .arm_row_i         (csr_row),
+      .stage_o           (stage),
+      .armed_we_o        (armed_we),
+      .armed_slot_o      (armed_slot),
+      .armed_o           (armed),
+      .cfg_write_o       (cfg_write_o)
   );
 
   // Dump queue
@@ -284,7 +347,6 @@ module olt_ctx
   olt_dump_queue u_dump_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (kill),
       .lane_valid_i(dump_valid),
       .lane_slot_i (dump_slot[0]),
       .lane_dump_i (dump),
@@ -334,231 +396,49 @@ module olt_ctx
   assign meas_en = frame_i.valid && frame_i.epoch && (slot_i == '0 ? meas_take : meas_take_q);
 
   // Register access
-  typedef enum logic [2:0] {
-    CsrIdle,
-    CsrRead,
-    CsrReadData,
-    CsrWrite,
-    CsrAck
-  } csr_state_e;
-
-  csr_state_e csr_state_q;
-  logic csr_err_q;
-  logic [31:0] csr_rdata_q;
-  ctrl_event_t [CsrEventStages-1:0] csr_event_q;
-  start_event_t [HandoffEventStages-1:0] handoff_event_q;
   logic events_busy;
-
-  logic [ApbAddrWidth-1:0] csr_addr;
-  logic csr_page;
-  logic csr_desc;
-  logic [ChannelWidth-1:0] csr_channel;
-  logic [6:0] csr_offset;
-  logic [DescWordWidth:0] csr_word_index;
-  logic [1:0] vector_word;
-  logic [LatencyWidth-1:0] latency_max_q;
+  logic [LatencyWidth-1:0] latency_max;
   logic latency_read;
-
-  assign csr_addr = csr_req_i.addr;
-  assign csr_page = csr_addr[ApbAddrWidth-1:8] == CtxBase[ApbAddrWidth-1:8];
-  assign csr_desc = csr_addr >= DescBase && csr_addr < DescEnd;
-  assign csr_channel = ChannelWidth'(csr_addr[13:7] - 7'(DescBase >> 7));
-  assign csr_offset = {csr_addr[6:2], 2'b00};
-  assign csr_word_index = desc_word_index(csr_offset);
-  assign csr_lane = channel_lane(csr_channel);
-  assign csr_slot = channel_slot(csr_channel);
-  assign csr_word = csr_word_index[DescWordWidth-1:0];
-  assign vector_word = csr_addr[3:2];
-
-  always_comb begin
-    events_busy = 1'b0;
-    for (int unsigned k = 0; k < CsrEventStages; k++) begin
-      events_busy = events_busy || csr_event_q[k].valid;
-    end
-    for (int unsigned k = 0; k < HandoffEventStages; k++) begin
-      events_busy = events_busy || handoff_event_q[k].valid;
-    end
-  end
-
-  // Idle means neither started nor about to start
-  // A channel with a stop on its way counts as idle, as its GO already reads 0
-  function automatic logic channel_idle(channel_vec_t go_pend, channel_vec_t stop_pend,
-                                        channel_vec_t starting_now, channel_vec_t active_now,
-                                        logic [ChannelWidth-1:0] ch);
-    logic [NumChannels-1:0] busy;
-    busy = go_pend | ((starting_now | active_now) & ~stop_pend);
-    return !busy[ch];
-  endfunction
-
-  // Decide an access in its first cycle
-  logic csr_accept;
-  logic csr_done_now;
-  logic csr_err_now;
-  logic [31:0] csr_rdata_now;
-  ctrl_event_t csr_event_now;
   channel_vec_t pool_write;
   logic pool_write_en;
   channel_vec_t late_clear;
-  logic upd_ctrl_bad;
-  logic [NumChannels-1:0] flat_pool;
-  logic [NumChannels-1:0] flat_arm;
-  logic [NumChannels-1:0] flat_go;
+  logic event_valid;
+  logic [ChannelWidth-1:0] event_channel;
+  logic event_go;
+  logic event_arm;
 
-  // Descriptor accesses wait for control events on their way, so ARM and GO checks see
-  // them; the channel registers answer at once
-  assign csr_accept = csr_state_q == CsrIdle && csr_req_i.valid &&
-      !(csr_desc && (events_busy || !shadow_ready));
-  assign flat_pool = pool_q;
-  assign flat_arm = arm_q;
-  assign flat_go = go_pend_q | ((starting | active) & ~stop_pend_q);
-
-  // Register view of a channel: a start or stop on its way already shows
-  olt_ch_state_e visible_state;
-
-  always_comb begin
-    visible_state = state[csr_lane][csr_slot];
-    if (!flat_go[csr_channel]) begin
-      visible_state = ChIdle;
-    end else if (visible_state == ChIdle) begin
-      visible_state = ChWait;
-    end
-  end
-  assign upd_ctrl_bad = csr_req_i.wdata[12:8] == '0 || csr_req_i.wdata[12:8] > 5'd20 ||
-      csr_req_i.wdata[21:16] == '0 || csr_req_i.wdata[21:16] > 6'd40;
-
-  always_comb begin
-    logic [NumChannels-1:0] flat;
-    logic [3*32-1:0] padded;
-    csr_done_now = 1'b0;
-    csr_err_now = 1'b0;
-    csr_rdata_now = '0;
-    csr_event_now = '0;
-    pool_write = pool_q;
-    pool_write_en = 1'b0;
-    late_clear = '0;
-    latency_read = 1'b0;
-    flat = '0;
-    if (csr_accept && csr_page) begin
-      csr_done_now = 1'b1;
-      unique case (csr_addr[7:0] & 8'hF0)
-        OffsetChActive: flat = flat_go;
-        OffsetChPool: flat = pool_q;
-        OffsetChLate: flat = late_q;
-        default: flat = '0;
-      endcase
-      padded = (3 * 32)'(flat);
-      if (csr_addr[7:0] == OffsetLatencyMax) begin
-        csr_err_now   = csr_req_i.write;
-        latency_read  = !csr_req_i.write;
-        csr_rdata_now = 32'(latency_max_q);
-      end else if (vector_word == 2'd3 || csr_addr[7:4] > 4'h2) begin
-        csr_err_now = 1'b1;
-      end else begin
-        csr_rdata_now = padded[32*vector_word+:32];
-        if (csr_req_i.write) begin
-          unique case (csr_addr[7:0] & 8'hF0)
-            OffsetChPool: begin
-              padded[32*vector_word+:32] = csr_req_i.wdata;
-              pool_write = padded[NumChannels-1:0];
-              pool_write_en = 1'b1;
-            end
-            OffsetChLate: begin
-              padded = '0;
-              padded[32*vector_word+:32] = csr_req_i.wdata;
-              late_clear = padded[NumChannels-1:0];
-            end
-            default: csr_err_now = 1'b1;
-          endcase
-        end
-      end
-      if (csr_err_now || csr_req_i.write) begin
-        csr_rdata_now = '0;
-      end
-    end else if (csr_accept && csr_desc && csr_offset == OffsetChCtrl) begin
-      csr_done_now = 1'b1;
-      if (csr_req_i.write) begin
-        if (flat_pool[csr_channel]) begin
-          csr_err_now = 1'b1;
-        end else if (csr_req_i.wdata[1] && channel_idle(
-                go_pend_q, stop_pend_q, starting, active, csr_channel
-            )) begin
-          csr_err_now = 1'b1;
-        end else begin
-          csr_event_now = '{
-              valid: 1'b1,
-              channel: csr_channel,
-              go: csr_req_i.wdata[0],
-              arm: csr_req_i.wdata[1]
-          };
-        end
-      end else begin
-        csr_rdata_now = {26'd0, visible_state, 2'd0, flat_arm[csr_channel], flat_go[csr_channel]};
-      end
-    end else if (csr_accept && !(csr_desc && csr_word_index[DescWordWidth])) begin
-      csr_done_now = 1'b1;
-      csr_err_now  = 1'b1;
-    end
-  end
-
-  // Descriptor word access once its port is free
-  logic desc_write_refused;
-
-  // Descriptor words wait while a start is taking them, so a read after the start
-  // sees the START_COUNT it wrote back
-  logic [NumChannels-1:0] flat_starting;
-  logic desc_port_free;
-
-  assign flat_starting = starting;
-  assign desc_port_free = !flat_starting[csr_channel];
-  assign csr_desc_re = csr_state_q == CsrRead && !desc_re[csr_lane] && desc_port_free;
-  assign desc_write_refused = flat_pool[csr_channel] ||
-      (csr_word >= DescWordWidth'(UpdateWordBase) && flat_arm[csr_channel]) ||
-      (csr_word == DescWordWidth'(WordUpdCtrl) && upd_ctrl_bad) ||
-      (csr_word == DescWordWidth'(WordCodeRate) && csr_req_i.wdata > MaxCodeRate);
-  assign csr_desc_we = csr_state_q == CsrWrite && !shadow_write_busy[csr_lane] &&
-      desc_port_free && !desc_write_refused;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      csr_state_q <= CsrIdle;
-      csr_err_q   <= 1'b0;
-      csr_rdata_q <= '0;
-    end else begin
-      unique case (csr_state_q)
-        CsrIdle: begin
-          if (csr_done_now) begin
-            csr_state_q <= CsrAck;
-            csr_err_q   <= csr_err_now;
-            csr_rdata_q <= csr_rdata_now;
-          end else if (csr_accept) begin
-            csr_state_q <= csr_req_i.write ? CsrWrite : CsrRead;
-          end
-        end
-        CsrRead: begin
-          if (csr_desc_re) begin
-            csr_state_q <= CsrReadData;
-          end
-        end
-        CsrReadData: begin
-          csr_state_q <= CsrAck;
-          csr_err_q   <= 1'b0;
-          csr_rdata_q <= csr_desc_rdata;
-        end
-        CsrWrite: begin
-          if (!shadow_write_busy[csr_lane] && desc_port_free) begin
-            csr_state_q <= CsrAck;
-            csr_err_q   <= desc_write_refused;
-            csr_rdata_q <= '0;
-          end
-        end
-        default: begin
-          csr_state_q <= CsrIdle;
-        end
-      endcase
-    end
-  end
-
-  assign csr_rsp_o = '{ready: csr_state_q == CsrAck, err: csr_err_q, rdata: csr_rdata_q};
+  olt_ctx_csr u_csr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .csr_req_i       (csr_req_i),
+      .csr_rsp_o       (csr_rsp_o),
+      .go_i            (go_visible),
+      .arm_i           (arm_set),
+      .pool_i          (pool),
+      .late_i          (late),
+      .state_i         (state_visible),
+      .events_busy_i   (events_busy),
+      .pool_write_o    (pool_write),
+      .pool_write_en_o (pool_write_en),
+      .late_clear_o    (late_clear),
+      .event_valid_o   (event_valid),
+      .event_channel_o (event_channel),
+      .event_go_o      (event_go),
+      .event_arm_o     (event_arm),
+      .latency_max_i   (latency_max),
+      .latency_read_o  (latency_read),
+      .shadow_ready_i  (shadow_ready),
+      .shadow_read_o   (csr_shadow_read),
+      .shadow_write_o  (csr_shadow_write),
+      .shadow_fetch_o  (csr_shadow_fetch),
+      .lane_o          (csr_lane),
+      .slot_o          (csr_slot),
+      .word_o          (csr_word),
+      .grant_i         (csr_grant),
+      .row_done_i      (csr_row_done),
+      .row_i           (csr_row),
+      .arm_fetch_done_o(arm_fetch_done)
+  );
 
   // Hand-off
   logic [ChannelWidth-1:0] handoff_channel_q;
@@ -569,8 +449,9 @@ module olt_ctx
       .kill_i       (kill),
       .handoff_req_i(handoff_req_i),
       .handoff_rsp_o(handoff_rsp_o),
-      .free_i       (pool_q & ~go_pend_q & ~starting & ~active),
-      .lane_busy_i  (count_we | {NumLanes{!shadow_ready}}),
+      .free_i       (pool & ~go_pend & ~starting & ~active),
+      .req_o        (handoff_req),
+      .grant_i      (handoff_grant),
       .we_o         (handoff_we),
       .channel_o    (handoff_channel_q),
       .lane_o       (handoff_lane_q),
@@ -578,127 +459,42 @@ module olt_ctx
       .words_o      (handoff_words)
   );
 
-  // Control events on their way to the read stage
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      csr_event_q <= '0;
-      handoff_event_q <= '0;
-    end else begin
-      csr_event_q[0] <= csr_event_now;
-      for (int unsigned k = 1; k < CsrEventStages; k++) begin
-        csr_event_q[k] <= csr_event_q[k-1];
-      end
-      handoff_event_q[0] <= '{valid: handoff_we, channel: handoff_channel_q};
-      for (int unsigned k = 1; k < HandoffEventStages; k++) begin
-        handoff_event_q[k] <= handoff_event_q[k-1];
-      end
-    end
-  end
-
-  // Flag updates
-  ctrl_event_t  csr_apply;
-  start_event_t handoff_apply;
-
-  assign csr_apply = csr_event_q[CsrEventStages-1];
-  assign handoff_apply = handoff_event_q[HandoffEventStages-1];
-
-  logic [NumChannels-1:0] go_next;
-  logic [NumChannels-1:0] stop_next;
-  logic [NumChannels-1:0] arm_next;
-  logic [NumChannels-1:0] pool_next;
-  logic [NumChannels-1:0] late_next;
-  logic [NumChannels-1:0] go_flat;
-  logic idle_now;
-
-  always_comb begin
-    idle_now  = 1'b0;
-    go_next   = go_pend_q;
-    go_flat   = go_pend_q;
-    stop_next = stop_pend_q;
-    arm_next  = arm_q;
-    pool_next = pool_write_en ? pool_write : pool_q;
-    late_next = late_q & ~late_clear;
-
-    // Lane takes in the read stage
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      if (take_go[l]) begin
-        go_next[lane_channel(LaneWidth'(l), slot_i)] = 1'b0;
-      end
-      if (take_stop[l]) begin
-        stop_next[lane_channel(LaneWidth'(l), slot_i)] = 1'b0;
-        arm_next[lane_channel(LaneWidth'(l), slot_i)]  = 1'b0;
-      end
-    end
-
-    // Register writes of GO and ARM
-    if (csr_apply.valid) begin
-      idle_now = channel_idle(go_pend_q, stop_pend_q, starting, active, csr_apply.channel);
-      if (csr_apply.go) begin
-        if (idle_now) begin
-          go_next[csr_apply.channel] = 1'b1;
-        end else if (csr_apply.arm) begin
-          arm_next[csr_apply.channel] = 1'b1;
-        end
-      end else begin
-        arm_next[csr_apply.channel] = 1'b0;
-        if (go_flat[csr_apply.channel]) begin
-          go_next[csr_apply.channel] = 1'b0;
-        end else if (!idle_now) begin
-          stop_next[csr_apply.channel] = 1'b1;
-        end
-      end
-    end
-
-    // Hand-off start
-    if (handoff_apply.valid) begin
-      go_next[handoff_apply.channel] = 1'b1;
-    end
-    if (handoff_we) begin
-      pool_next[handoff_channel_q] = 1'b0;
-    end
-
-    // Commits and refused starts clear ARM
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      if (commit_done[l]) begin
-        arm_next[lane_channel(LaneWidth'(l), commit_slot[l])] = 1'b0;
-      end
-      if (start_done[l] && start_late[l]) begin
-        arm_next[lane_channel(LaneWidth'(l), start_slot[l])]  = 1'b0;
-        late_next[lane_channel(LaneWidth'(l), start_slot[l])] = 1'b1;
-      end
-    end
-
-    if (kill) begin
-      go_next   = '0;
-      stop_next = '0;
-      arm_next  = '0;
-    end
-
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      go_pend_q <= '0;
-      stop_pend_q <= '0;
-      arm_q <= '0;
-      pool_q <= '0;
-      late_q <= '0;
-    end else begin
-      go_pend_q <= go_next;
-      stop_pend_q <= stop_next;
-      arm_q <= arm_next;
-      pool_q <= pool_next;
-      late_q <= late_next;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      late_start_o <= 1'b0;
-    end else begin
-      late_start_o <= (start_done & start_late) != '0;
-    end
-  end
+  // Channel flags and control events
+  olt_ctx_flags u_flags (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .kill_i           (kill),
+      .slot_i           (slot_i),
+      .take_go_i        (take_go),
+      .take_stop_i      (take_stop),
+      .commit_done_i    (commit_done),
+      .commit_slot_i    (commit_slot),
+      .start_done_i     (start_done),
+      .start_late_i     (start_late),
+      .start_slot_i     (start_slot),
+      .starting_i       (starting),
+      .active_i         (active),
+      .event_valid_i    (event_valid),
+      .event_channel_i  (event_channel),
+      .event_go_i       (event_go),
+      .event_arm_i      (event_arm),
+      .pool_write_i     (pool_write),
+      .pool_write_en_i  (pool_write_en),
+      .late_clear_i     (late_clear),
+      .handoff_we_i     (handoff_we),
+      .handoff_channel_i(handoff_channel_q),
+      .commit_taken_i   (commit_taken_i),
+      .go_pend_o        (go_pend),
+      .stop_pend_o      (stop_pend),
+      .arm_o            (arm_set),
+      .arm_ready_o      (arm_ready),
+      .pool_o           (pool),
+      .late_o           (late),
+      .go_o             (go_visible),
+      .stopping_o       (stopping),
+      .events_busy_o    (events_busy),
+      .late_start_o     (late_start_o)
+  );
 
   // Latency maximum and merge probe
   olt_merge_probe_t merge_probe  /* verilator public_flat_rd */;
@@ -710,18 +506,30 @@ module olt_ctx
       .latency_valid_i(latency_valid),
       .latency_i      (latency),
       .latency_read_i (latency_read),
-      .latency_max_o  (latency_max_q),
+      .latency_max_o  (latency_max),
       .merge_valid_i  (merge_valid),
       .merge_slot_i   (merge_slot[0]),
       .merge_count_i  (frame_line[2].count),
       .merge_probe_o  (merge_probe)
   );
 
-  `OLT_ASSERT(csr_request_held_a, csr_state_q == CsrIdle || csr_req_i.valid, clk_i, rst_ni)
+  // Loop updates at least UpdateSpacing cycles apart, which the two-entry pending buffers
+  // of the lanes rely on
+  logic [UpdateSpacing-2:0] update_recent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_recent_q <= '0;
+    end else begin
+      update_recent_q <= {update_recent_q[UpdateSpacing-3:0], update_valid_i};
+    end
+  end
+
+  `OLT_ASSERT_NEVER(update_spacing_a, update_valid_i && update_recent_q != '0, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(two_config_writes_a, arm_fetch_done && fetch_done != '0, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(dump_overflow_a, dump_overflow, clk_i, rst_ni)
   `OLT_ASSERT(lanes_lockstep_a, dump_valid == '0 || dump_slot[0] == dump_slot[NumLanes-1], clk_i,
               rst_ni)
-  `OLT_ASSERT_KNOWN(csr_ready_known_a, csr_rsp_o.ready, clk_i, rst_ni)
   `OLT_ASSERT_KNOWN(dump_valid_known_a, dump_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -6,7 +6,6 @@ module olt_dump_queue
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic flush_i,
 
     // Lane dumps, all lanes on one slot in a cycle
     input logic      [ NumLanes-1:0] lane_valid_i,
@@ -26,6 +25,7 @@ module olt_dump_queue
 
   localparam int unsigned OrderDepth = NumChannels;
   localparam int unsigned OrderPtrWidth = $clog2(OrderDepth);
+  localparam int unsigned DumpWidth = $bits(olt_dump_t);
 
   typedef struct packed {
     logic [SlotWidth-1:0] slot;
@@ -44,74 +44,82 @@ module olt_dump_queue
 
   assign overflow_o = (lane_valid_i & ~accept) != '0;
 
-  // Per-lane dump stores
-  logic [NumLanes-1:0] store_re;
-  logic [SlotWidth-1:0] store_raddr;
-  olt_dump_t [NumLanes-1:0] store_rdata;
-
-  for (genvar l = 0; l < NumLanes; l++) begin : g_store
-    olt_bank_ram #(
-        .Width($bits(olt_dump_t))
-    ) u_store (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (accept[l]),
-        .waddr_i(lane_slot_i),
-        .wdata_i(lane_dump_i[l]),
-        .re_i   (store_re[l]),
-        .raddr_i(store_raddr),
-        .rdata_o(store_rdata[l])
-    );
-  end
-
-  // Dump order, one entry per cycle that dumped
-  logic order_push;
-  logic order_fetch;
-  logic [OrderPtrWidth-1:0] order_wr_q;
-  logic [OrderPtrWidth-1:0] order_rd_q;
-  logic [OrderPtrWidth:0] order_count_q;
-  order_t order_rdata;
-
-  assign order_push = accept != '0;
-
-  olt_bank_ram #(
-      .Width($bits(order_t)),
-      .Depth(OrderDepth)
-  ) u_order (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (order_push),
-      .waddr_i(order_wr_q),
-      .wdata_i({lane_slot_i, accept}),
-      .re_i   (order_fetch),
-      .raddr_i(order_rd_q),
-      .rdata_o(order_rdata)
-  );
-
   // Head entry and the lane it serves next
   logic head_valid_q;
-  logic fetch_q;
   order_t head_q;
-  logic issue;
   logic [LaneWidth-1:0] issue_lane;
-  logic [NumLanes-1:0] head_lanes;
+  logic issue_want;
+  logic issue;
   logic out_valid_q;
   logic [LaneWidth-1:0] out_lane_q;
 
   always_comb begin
-    head_lanes = fetch_q ? order_rdata.lanes : head_q.lanes;
     issue_lane = '0;
     for (int l = NumLanes - 1; l >= 0; l--) begin
-      if (head_lanes[l]) begin
+      if (head_q.lanes[l]) begin
         issue_lane = LaneWidth'(l);
       end
     end
   end
 
-  assign issue = (head_valid_q || fetch_q) && (!out_valid_q || dump_ready_i);
-  assign store_raddr = fetch_q ? order_rdata.slot : head_q.slot;
-  assign store_re = issue ? NumLanes'(1) << issue_lane : '0;
-  assign order_fetch = order_count_q != '0 && !head_valid_q && !fetch_q;
+  // Hold the read back while the lane writes the same store, and repeat it next cycle
+  assign issue_want = head_valid_q && (!out_valid_q || dump_ready_i);
+  assign issue = issue_want && !accept[issue_lane];
+
+  // Per-lane dump stores, one port each, lane writes first
+  logic [NumLanes-1:0] store_en;
+  logic [NumLanes-1:0][SlotWidth-1:0] store_addr;
+  olt_dump_t [NumLanes-1:0] store_rdata;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_store
+    logic read;
+
+    assign read = issue && issue_lane == LaneWidth'(l);
+    assign store_en[l] = accept[l] || read;
+    assign store_addr[l] = accept[l] ? lane_slot_i : head_q.slot;
+
+    olt_ram_1p #(
+        .Width(DumpWidth),
+        .Depth(NumSlots),
+        .Macro(1'b1)
+    ) u_store (
+        .clk_i  (clk_i),
+        .en_i   (store_en[l]),
+        .we_i   (accept[l]),
+        .addr_i (store_addr[l]),
+        .wdata_i(lane_dump_i[l]),
+        .rdata_o(store_rdata[l])
+    );
+  end
+
+  // Dump order, one entry per cycle that dumped
+  order_t [OrderDepth-1:0] order_q;
+  logic [OrderPtrWidth-1:0] order_wr_q;
+  logic [OrderPtrWidth-1:0] order_rd_q;
+  logic [OrderPtrWidth:0] order_count_q;
+  logic push;
+  logic head_free;
+  logic head_load;
+  logic bypass;
+  logic order_push;
+  logic order_pop;
+  logic [NumLanes-1:0] head_left;
+
+  assign push = accept != '0;
+  assign head_left = head_q.lanes & ~(NumLanes'(1) << issue_lane);
+  assign head_free = !head_valid_q || (issue && head_left == '0);
+  assign head_load = head_free && (order_count_q != '0 || push);
+
+  // A push into an empty order FIFO goes straight to a free head
+  assign bypass = head_free && order_count_q == '0 && push;
+  assign order_push = push && !bypass;
+  assign order_pop = head_load && order_count_q != '0;
+
+  always_ff @(posedge clk_i) begin
+    if (order_push) begin
+      order_q[order_wr_q] <= {lane_slot_i, accept};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,39 +127,33 @@ module olt_dump_queue
       order_rd_q <= '0;
       order_count_q <= '0;
       head_valid_q <= 1'b0;
-      fetch_q <= 1'b0;
       head_q <= '0;
       out_valid_q <= 1'b0;
       out_lane_q <= '0;
-      queued_q <= '0;
-    end else if (flush_i) begin
-      order_wr_q <= '0;
-      order_rd_q <= '0;
-      order_count_q <= '0;
-      head_valid_q <= 1'b0;
-      fetch_q <= 1'b0;
-      out_valid_q <= 1'b0;
       queued_q <= '0;
     end else begin
       if (order_push) begin
         order_wr_q <= order_wr_q == OrderPtrWidth'(OrderDepth - 1) ?
             '0 : order_wr_q + OrderPtrWidth'(1);
       end
-      if (order_fetch) begin
+      if (order_pop) begin
         order_rd_q <= order_rd_q == OrderPtrWidth'(OrderDepth - 1) ?
             '0 : order_rd_q + OrderPtrWidth'(1);
       end
       order_count_q <= order_count_q + (OrderPtrWidth + 1)'(order_push) -
-          (OrderPtrWidth + 1)'(order_fetch);
-      fetch_q <= order_fetch;
+          (OrderPtrWidth + 1)'(order_pop);
 
-      // Take the fetched entry and clear each lane as it is served
-      if (fetch_q || head_valid_q) begin
-        head_q.slot  <= store_raddr;
-        head_q.lanes <= issue ? head_lanes & ~(NumLanes'(1) << issue_lane) : head_lanes;
-        head_valid_q <= issue ? (head_lanes & ~(NumLanes'(1) << issue_lane)) != '0 : 1'b1;
+      // Clear each lane of the head as it is read, then load the next entry
+      if (head_load) begin
+        head_valid_q <= 1'b1;
+        head_q <= bypass ? {lane_slot_i, accept} : order_q[order_rd_q];
+      end else if (head_free) begin
+        head_valid_q <= 1'b0;
+      end else if (issue) begin
+        head_q.lanes <= head_left;
       end
 
+      // Present the read entry in the next cycle
       if (issue) begin
         out_valid_q <= 1'b1;
         out_lane_q  <= issue_lane;
@@ -165,7 +167,7 @@ module olt_dump_queue
         end
       end
       if (issue) begin
-        queued_q[issue_lane][store_raddr] <= 1'b0;
+        queued_q[issue_lane][head_q.slot] <= 1'b0;
       end
     end
   end
@@ -173,9 +175,27 @@ module olt_dump_queue
   assign dump_valid_o = out_valid_q;
   assign dump_o = store_rdata[out_lane_q];
 
+  // Each lane writes its store at most twelve cycles in a row, so a read waits at most as long
+  logic [SlotWidth:0] read_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_wait_q <= '0;
+    end else if (!issue_want || issue) begin
+      read_wait_q <= '0;
+    end else begin
+      read_wait_q <= read_wait_q + (SlotWidth + 1)'(1);
+    end
+  end
+
   `OLT_ASSERT_NEVER(overflow_a, overflow_o, clk_i, rst_ni)
   `OLT_ASSERT(order_bound_a, order_count_q <= (OrderPtrWidth + 1)'(OrderDepth), clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(order_full_push_a,
+                    order_push && !order_pop && order_count_q == (OrderPtrWidth + 1)'(OrderDepth),
+                    clk_i, rst_ni)
   `OLT_ASSERT_STABLE_VALID(dump_stable_a, dump_valid_o, dump_ready_i, dump_o, clk_i, rst_ni)
   `OLT_ASSERT(head_lanes_a, !head_valid_q || head_q.lanes != '0, clk_i, rst_ni)
+  `OLT_ASSERT(issue_queued_a, !issue || queued_q[issue_lane][head_q.slot], clk_i, rst_ni)
+  `OLT_ASSERT(read_wait_a, read_wait_q <= (SlotWidth + 1)'(NumSlots), clk_i, rst_ni)
 
 endmodule

@@ -15,11 +15,12 @@ module olt_handoff
     input  olt_handoff_req_t handoff_req_i,
     output olt_handoff_rsp_t handoff_rsp_o,
 
-    // Channels free for a hand-off, and lanes whose shadow port is taken
+    // Channels free for a hand-off
     input logic [NumChannels-1:0] free_i,
-    input logic [   NumLanes-1:0] lane_busy_i,
 
-    // Descriptor write and start
+    // Row write on the shadow port, and the start
+    output logic                               req_o,
+    input  logic                               grant_i,
     output logic                               we_o,
     output logic            [ChannelWidth-1:0] channel_o,
     output logic            [   LaneWidth-1:0] lane_o,
@@ -56,8 +57,8 @@ module olt_handoff
   end
 
   assign words_o = words_from_desc(handoff_req_i.desc);
-  assign we_o = handoff_state_q == HandoffWrite && handoff_found_q && !lane_busy_i[lane_o] &&
-      !kill_i;
+  assign req_o = handoff_state_q == HandoffWrite && handoff_found_q && !kill_i;
+  assign we_o = req_o && grant_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

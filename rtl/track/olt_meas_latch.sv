@@ -107,26 +107,30 @@ module olt_meas_latch
 
   assign meas_valid_o = valid_q;
 
-  // Entry stores, read by channel
+  // Entry stores, one port each, read by channel
   logic [LaneWidth-1:0] read_lane;
   logic [LaneWidth-1:0] read_lane_q;
   logic [SlotWidth-1:0] read_slot;
   olt_meas_entry_t [NumLanes-1:0] store_rdata;
+  logic [NumLanes-1:0] store_we;
 
   assign read_lane = channel_lane(meas_rd_idx_i);
   assign read_slot = channel_slot(meas_rd_idx_i);
 
+  // Writes come only while filling and reads only while held, so the port is never shared
   for (genvar l = 0; l < NumLanes; l++) begin : g_store
-    olt_bank_ram #(
-        .Width($bits(olt_meas_entry_t))
+    assign store_we[l] = filling_q && lane_we_i[l];
+
+    olt_ram_1p #(
+        .Width($bits(olt_meas_entry_t)),
+        .Depth(NumSlots),
+        .Macro(1'b1)
     ) u_store (
         .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (filling_q && lane_we_i[l]),
-        .waddr_i(lane_slot_i),
+        .en_i   (store_we[l] || (meas_rd_en_i && read_lane == LaneWidth'(l))),
+        .we_i   (store_we[l]),
+        .addr_i (store_we[l] ? lane_slot_i : read_slot),
         .wdata_i(lane_entry_i[l]),
-        .re_i   (meas_rd_en_i),
-        .raddr_i(read_slot),
         .rdata_o(store_rdata[l])
     );
   end
@@ -144,6 +148,8 @@ module olt_meas_latch
               rst_ni)
   `OLT_ASSERT(lanes_together_a, lane_we_i == '0 || lane_we_i == '1, clk_i, rst_ni)
   `OLT_ASSERT(read_while_held_a, !meas_rd_en_i || valid_q, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(port_shared_a, meas_rd_en_i && store_we != '0, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(fill_and_hold_a, filling_q && valid_q, clk_i, rst_ni)
   `OLT_ASSERT(read_index_a, !meas_rd_en_i || meas_rd_idx_i < ChannelWidth'(NumChannels), clk_i,
               rst_ni)
 

@@ -129,8 +129,30 @@ package olt_track_pkg;
     logic [SpacingWidth-1:0] spacing;
     olt_loop_mode_e carr_mode;
     olt_loop_mode_e code_mode;
-    olt_loop_cfg_t loop_cfg;
+    logic [CfgSelectWidth-1:0] cfg_select;
   } olt_ctx_upd_t;
+
+  // Boundary fields of an armed channel, fetched when ARM is accepted
+  typedef struct packed {
+    logic signed [RateWidth-1:0] carr_rate;
+    logic [RateWidth-1:0] code_rate;
+    logic load_carr;
+    logic load_code;
+    logic [EpochWidth-1:0] int_len;
+    logic [SpacingWidth-1:0] spacing;
+    olt_loop_mode_e carr_mode;
+    olt_loop_mode_e code_mode;
+    logic [CfgSelectWidth-1:0] cfg_select;
+  } olt_armed_t;
+
+  // Start fields carried from the shadow to a lane's read stage
+  typedef struct packed {
+    logic valid;
+    logic [SlotWidth-1:0] slot;
+    olt_start_grp_t start;
+    // Every update-group field is taken at a start, whatever the load bits
+    olt_armed_t update;
+  } olt_stage_t;
 
   // Pending loop update of one channel
   typedef struct packed {

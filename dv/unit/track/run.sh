@@ -2,7 +2,7 @@
 # Build and run the tracking engine debug bench
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
-out=build/track/tb
+out=${BUILD:-build}/track/tb
 mkdir -p "$out"
 echo "track: building debug bench in $out"
 verilator --binary --timing --assert -O1 -CFLAGS -O1 -j 2 --build-jobs 2 -Wno-fatal -Wno-lint \

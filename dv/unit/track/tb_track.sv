@@ -30,6 +30,8 @@ module tb_track;
   olt_dump_t dump;
   logic update_valid;
   olt_update_t update;
+  olt_cfg_write_t cfg_write;
+  olt_commit_taken_t commit_taken;
   logic meas_valid;
   olt_meas_hdr_t meas_hdr;
   logic meas_rd_en;
@@ -58,6 +60,8 @@ module tb_track;
       .dump_o        (dump),
       .update_valid_i(update_valid),
       .update_i      (update),
+      .cfg_write_o   (cfg_write),
+      .commit_taken_i(commit_taken),
       .meas_valid_o  (meas_valid),
       .meas_hdr_o    (meas_hdr),
       .meas_rd_en_i  (meas_rd_en),
@@ -230,6 +234,7 @@ module tb_track;
     bit [15:0] cn0;
     // pending events
     bit arm_pending;
+    logic [191:0] expected_cfg[$];
     longint unsigned arm_cycle;
     logic [31:0] arm_words[9];
     bit update_pending;
@@ -317,6 +322,10 @@ module tb_track;
         update_pending = 1'b0;
       end
       if (!running) return;
+      // Only an active channel merges; a waiting one drops the whole update
+      if (update_pending && update_cycle < now && count <= start_sample) begin
+        update_pending = 1'b0;
+      end
       if (update_pending && update_cycle < now) begin
         update_pending = 1'b0;
         merged = 1'b1;
@@ -413,8 +422,9 @@ module tb_track;
         d.disc = olt_disc_e'(disc);
         d.carr_mode = olt_loop_mode_e'(carr_mode);
         d.code_mode = olt_loop_mode_e'(code_mode);
-        d.loop_cfg = loop_cfg;
+        d.commit = arm_pending && arm_cycle + 3 <= now;
         expected.push_back(d);
+        expected_cfg.push_back(loop_cfg);
         awaiting = 1'b1;
         dump_sample = count;
         foreach (acc[i]) acc[i] = 0;
@@ -586,7 +596,7 @@ module tb_track;
     models[index].running = 1'b1;
     if (automatic_start) begin
       models[index].start_sample = auto_start(last_write_done, model_channel[index]);
-      repeat (30) @(posedge clk);
+      repeat (200) @(posedge clk);
       csr_read(DescBase + ApbAddrWidth'(model_channel[index]) * DescStride + 'h34, value);
       checks++;
       if (value != models[index].start_sample[31:0]) begin
@@ -636,9 +646,20 @@ module tb_track;
   update_pending_t update_queue[$];
   int dumps_seen;
   int probe_seen;
+  longint unsigned last_update;
+  logic [191:0] cfg_table[NumChannels][NumCfgEntries];
+  int commit_samples[longint unsigned];
+
+  // Loop configuration entries as the loop engine keeps them
+  always @(posedge clk) begin
+    if (cfg_write.valid) begin
+      cfg_table[cfg_write.channel][cfg_write.select] <= cfg_write.cfg;
+    end
+  end
 
   always @(posedge clk) begin
     update_valid <= 1'b0;
+    commit_taken <= '0;
     dump_ready   <= stress ? (cycle % 8 == 7) : ($urandom_range(0, 7) == 0);
     if (dump_valid && dump_ready) begin
       int found;
@@ -654,7 +675,19 @@ module tb_track;
         errors++;
       end else begin
         olt_dump_t want;
+        logic [191:0] want_cfg;
         want = models[found].expected.pop_front();
+        want_cfg = models[found].expected_cfg.pop_front();
+        want.cfg_select = dump.cfg_select;
+        checks++;
+        if (dump.cfg_select >= CfgSelectWidth'(NumCfgEntries) ||
+            cfg_table[dump.channel][dump.cfg_select] !== want_cfg) begin
+          $display("ERROR: dump of channel %0d at %0d names entry %0d without its configuration",
+                   dump.channel, dump.count, dump.cfg_select);
+          errors++;
+        end
+        commit_taken <= '{valid: dump.commit, channel: dump.channel};
+        if (dump.commit) commit_samples[dump.count]++;
         if (dump !== want) begin
           $display("ERROR: dump of channel %0d at %0d differs from the model", dump.channel,
                    dump.count);
@@ -680,8 +713,9 @@ module tb_track;
         update_queue.push_back('{due: cycle + (stress ? 150 : $urandom_range(20, 400)), data: u});
       end
     end
-    if (update_queue.size() > 0 && update_queue[0].due <= cycle) begin
+    if (update_queue.size() > 0 && update_queue[0].due <= cycle && cycle >= last_update + 8) begin
       int found;
+      last_update = cycle;
       update_valid <= 1'b1;
       update <= update_queue[0].data;
       for (int i = 0; i < NumModel; i++) begin
@@ -868,12 +902,14 @@ module tb_track;
         channel_carr_gen[c] = '0;
         channel_code_gen[c] = '0;
       end
+      // Each descriptor word write is a read-modify-write of the row, so the 2,208 writes
+      // take about 1,100 frames
       for (int c = 0; c < NumChannels; c++) begin
-        setup_channel(c, c, 1'b0, 41, 0, c[1], 2 + c % 39, 1, c[0], 1200, 9, 32'h0,
+        setup_channel(c, c, 1'b0, 41, 0, c[1], 2 + c % 39, 1, c[0], 1800, 9, 32'h0,
                       32'(c * 32'h0123_4567), 32'sd1000 * c, 32'h2000_0000, 0, 0);
       end
       for (int c = 0; c < NumChannels; c++) start_channel(c);
-      repeat (12 * 1500) @(posedge clk);
+      repeat (12 * 2100) @(posedge clk);
       begin
         logic [31:0] value;
         csr_read(CtxBase + 'h30, value);
@@ -884,6 +920,52 @@ module tb_track;
           errors++;
         end
       end
+
+      // Arm every channel just after one boundary, so that all commit on the next one
+      $display("track: arming all 96 channels for one boundary");
+      begin
+        int seen;
+        logic [31:0] value;
+        seen = dumps_seen;
+        wait (dumps_seen > seen);
+        for (int c = 0; c < NumChannels; c++) begin
+          logic [ApbAddrWidth-1:0] base;
+          logic [31:0] upd_ctrl;
+          base = DescBase + ApbAddrWidth'(c) * DescStride;
+          upd_ctrl = {6'd0, 1'b0, 1'b0, 2'd0, 6'(3 + c % 30), 3'd0, 5'd1, 6'd0, 2'b01};
+          csr_write(base + 'h40, 32'sd777 * c);
+          csr_write(base + 'h48, upd_ctrl);
+          csr_write(base + 'h4C, 32'(c * 31 + 5));
+          models[c].arm_words[0] = 32'sd777 * c;
+          models[c].arm_words[1] = 32'h2000_0000;
+          models[c].arm_words[2] = upd_ctrl;
+          models[c].arm_words[3] = 32'(c * 31 + 5);
+          for (int w = 4; w < 9; w++) models[c].arm_words[w] = 32'(c * 7919);
+          csr_write(base + 'h00, 32'h3);
+          models[c].arm_pending = 1'b1;
+          models[c].arm_cycle   = last_write_done;
+        end
+        $display("track: last ARM write done at cycle %0d", last_write_done);
+        repeat (12 * 800) @(posedge clk);
+        foreach (commit_samples[sample]) begin
+          $display("track: %0d commits at sample %0d", commit_samples[sample], sample);
+        end
+        checks++;
+        if (commit_samples.num() != 1) begin
+          $display("ERROR: the commits fell on %0d samples, expected one", commit_samples.num());
+          errors++;
+        end
+        for (int c = 0; c < NumChannels; c++) begin
+          csr_read(DescBase + ApbAddrWidth'(c) * DescStride, value);
+          checks++;
+          if (value[1] || models[c].arm_pending) begin
+            $display("ERROR: channel %0d still armed (CH_CTRL 0x%08h, model %0b)", c, value,
+                     models[c].arm_pending);
+            errors++;
+          end
+        end
+      end
+
       for (int c = 0; c < NumChannels; c++) begin
         checks++;
         if (models[c].dumps_checked < 3) begin

@@ -1,0 +1,284 @@
+// Tracking register access
+
+module olt_ctx_csr
+  import olt_pkg::*;
+  import olt_track_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Register port
+    input  olt_csr_req_t csr_req_i,
+    output olt_csr_rsp_t csr_rsp_o,
+
+    // Channel flags
+    input logic          [NumLanes-1:0][NumSlots-1:0] go_i,
+    input logic          [NumLanes-1:0][NumSlots-1:0] arm_i,
+    input logic          [NumLanes-1:0][NumSlots-1:0] pool_i,
+    input logic          [NumLanes-1:0][NumSlots-1:0] late_i,
+    input olt_ch_state_e [NumLanes-1:0][NumSlots-1:0] state_i,
+    input logic                                       events_busy_i,
+
+    // Flag writes and control events
+    output logic [    NumLanes-1:0][NumSlots-1:0] pool_write_o,
+    output logic                                  pool_write_en_o,
+    output logic [    NumLanes-1:0][NumSlots-1:0] late_clear_o,
+    output logic                                  event_valid_o,
+    output logic [ChannelWidth-1:0]               event_channel_o,
+    output logic                                  event_go_o,
+    output logic                                  event_arm_o,
+
+    // Latency maximum
+    input  logic [LatencyWidth-1:0] latency_max_i,
+    output logic                    latency_read_o,
+
+    // Shadow port
+    input  logic                                shadow_ready_i,
+    output logic                                shadow_read_o,
+    output logic                                shadow_write_o,
+    output logic                                shadow_fetch_o,
+    output logic            [    LaneWidth-1:0] lane_o,
+    output logic            [    SlotWidth-1:0] slot_o,
+    output logic            [DescWordWidth-1:0] word_o,
+    input  logic                                grant_i,
+    input  logic                                row_done_i,
+    input  olt_desc_words_t                     row_i,
+    output logic                                arm_fetch_done_o
+);
+
+  `include "olt_assert.svh"
+
+  localparam int unsigned AccessBound = 64;
+  localparam logic [ApbAddrWidth-1:0] DescEnd = DescBase + ApbAddrWidth'(NumChannels) * DescStride;
+
+  typedef enum logic [2:0] {
+    CsrIdle,
+    CsrRead,
+    CsrWrite,
+    CsrFetch,
+    CsrData,
+    CsrAck
+  } csr_state_e;
+
+  csr_state_e csr_state_q;
+  logic csr_err_q;
+  logic [31:0] csr_rdata_q;
+
+  // Address decode
+  logic [ApbAddrWidth-1:0] csr_addr;
+  logic csr_page;
+  logic csr_desc;
+  logic [ChannelWidth-1:0] csr_channel;
+  logic [6:0] csr_offset;
+  logic [DescWordWidth:0] csr_word_index;
+  logic [1:0] vector_word;
+
+  assign csr_addr = csr_req_i.addr;
+  assign csr_page = csr_addr[ApbAddrWidth-1:8] == CtxBase[ApbAddrWidth-1:8];
+  assign csr_desc = csr_addr >= DescBase && csr_addr < DescEnd;
+  assign csr_channel = ChannelWidth'(csr_addr[13:7] - 7'(DescBase >> 7));
+  assign csr_offset = {csr_addr[6:2], 2'b00};
+  assign csr_word_index = desc_word_index(csr_offset);
+  assign lane_o = channel_lane(csr_channel);
+  assign slot_o = channel_slot(csr_channel);
+  assign word_o = csr_word_index[DescWordWidth-1:0];
+  assign vector_word = csr_addr[3:2];
+
+  // Decide an access in its first cycle
+  logic csr_accept;
+  logic csr_arm_fetch;
+  logic csr_done_now;
+  logic csr_err_now;
+  logic [31:0] csr_rdata_now;
+  logic upd_ctrl_bad;
+  logic [NumChannels-1:0] flat_pool;
+  logic [NumChannels-1:0] flat_arm;
+  logic [NumChannels-1:0] flat_go;
+
+  // Descriptor accesses wait for control events on their way, so ARM and GO checks see
+  // them; the channel registers answer at once
+  assign csr_accept = csr_state_q == CsrIdle && csr_req_i.valid &&
+      !(csr_desc && (events_busy_i || !shadow_ready_i));
+  assign flat_pool = pool_i;
+  assign flat_arm = arm_i;
+  assign flat_go = go_i;
+
+  // Register view of a channel: a start or stop on its way already shows
+  olt_ch_state_e visible_state;
+
+  always_comb begin
+    visible_state = state_i[lane_o][slot_o];
+    if (!flat_go[csr_channel]) begin
+      visible_state = ChIdle;
+    end else if (visible_state == ChIdle) begin
+      visible_state = ChWait;
+    end
+  end
+  assign upd_ctrl_bad = csr_req_i.wdata[12:8] == '0 || csr_req_i.wdata[12:8] > 5'd20 ||
+      csr_req_i.wdata[21:16] == '0 || csr_req_i.wdata[21:16] > 6'd40;
+
+  always_comb begin
+    logic [NumChannels-1:0] flat;
+    logic [3*32-1:0] padded;
+    csr_done_now = 1'b0;
+    csr_arm_fetch = 1'b0;
+    csr_err_now = 1'b0;
+    csr_rdata_now = '0;
+    event_valid_o = 1'b0;
+    event_channel_o = '0;
+    event_go_o = 1'b0;
+    event_arm_o = 1'b0;
+    pool_write_o = pool_i;
+    pool_write_en_o = 1'b0;
+    late_clear_o = '0;
+    latency_read_o = 1'b0;
+    flat = '0;
+    if (csr_accept && csr_page) begin
+      csr_done_now = 1'b1;
+      unique case (csr_addr[7:0] & 8'hF0)
+        OffsetChActive: flat = flat_go;
+        OffsetChPool: flat = flat_pool;
+        OffsetChLate: flat = late_i;
+        default: flat = '0;
+      endcase
+      padded = (3 * 32)'(flat);
+      if (csr_addr[7:0] == OffsetLatencyMax) begin
+        csr_err_now    = csr_req_i.write;
+        latency_read_o = !csr_req_i.write;
+        csr_rdata_now  = 32'(latency_max_i);
+      end else if (vector_word == 2'd3 || csr_addr[7:4] > 4'h2) begin
+        csr_err_now = 1'b1;
+      end else begin
+        csr_rdata_now = padded[32*vector_word+:32];
+        if (csr_req_i.write) begin
+          unique case (csr_addr[7:0] & 8'hF0)
+            OffsetChPool: begin
+              padded[32*vector_word+:32] = csr_req_i.wdata;
+              pool_write_o = padded[NumChannels-1:0];
+              pool_write_en_o = 1'b1;
+            end
+            OffsetChLate: begin
+              padded = '0;
+              padded[32*vector_word+:32] = csr_req_i.wdata;
+              late_clear_o = padded[NumChannels-1:0];
+            end
+            default: csr_err_now = 1'b1;
+          endcase
+        end
+      end
+      if (csr_err_now || csr_req_i.write) begin
+        csr_rdata_now = '0;
+      end
+    end else if (csr_accept && csr_desc && csr_offset == OffsetChCtrl) begin
+      csr_done_now = 1'b1;
+      if (csr_req_i.write) begin
+        if (flat_pool[csr_channel]) begin
+          csr_err_now = 1'b1;
+        end else if (csr_req_i.wdata[1] && !flat_go[csr_channel]) begin
+          csr_err_now = 1'b1;
+        end else if (csr_req_i.wdata[1:0] == 2'b11 && !flat_arm[csr_channel]) begin
+          // A new ARM fetches the boundary fields before the write is answered
+          csr_done_now  = 1'b0;
+          csr_arm_fetch = 1'b1;
+        end else begin
+          event_valid_o = 1'b1;
+          event_channel_o = csr_channel;
+          event_go_o = csr_req_i.wdata[0];
+          event_arm_o = csr_req_i.wdata[1];
+        end
+      end else begin
+        csr_rdata_now = {26'd0, visible_state, 2'd0, flat_arm[csr_channel], flat_go[csr_channel]};
+      end
+    end else if (csr_accept && !(csr_desc && csr_word_index[DescWordWidth])) begin
+      csr_done_now = 1'b1;
+      csr_err_now  = 1'b1;
+    end
+
+    // Send the accepted ARM on once its boundary fields are in the armed store
+    if (arm_fetch_done_o) begin
+      event_valid_o = 1'b1;
+      event_channel_o = csr_channel;
+      event_go_o = 1'b1;
+      event_arm_o = 1'b1;
+    end
+  end
+
+  // Descriptor word access once its port is free
+  logic desc_write_refused;
+
+  assign desc_write_refused = flat_pool[csr_channel] ||
+      (word_o >= DescWordWidth'(UpdateWordBase) && flat_arm[csr_channel]) ||
+      (word_o == DescWordWidth'(WordUpdCtrl) && upd_ctrl_bad) ||
+      (word_o == DescWordWidth'(WordCodeRate) && csr_req_i.wdata > MaxCodeRate);
+  assign shadow_read_o = csr_state_q == CsrRead;
+  assign shadow_write_o = csr_state_q == CsrWrite && !desc_write_refused;
+  assign shadow_fetch_o = csr_state_q == CsrFetch;
+  assign arm_fetch_done_o = csr_state_q == CsrData && csr_offset == OffsetChCtrl;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_state_q <= CsrIdle;
+      csr_err_q   <= 1'b0;
+      csr_rdata_q <= '0;
+    end else begin
+      unique case (csr_state_q)
+        CsrIdle: begin
+          if (csr_done_now) begin
+            csr_state_q <= CsrAck;
+            csr_err_q   <= csr_err_now;
+            csr_rdata_q <= csr_rdata_now;
+          end else if (csr_arm_fetch) begin
+            csr_state_q <= CsrFetch;
+          end else if (csr_accept) begin
+            csr_state_q <= csr_req_i.write ? CsrWrite : CsrRead;
+          end
+        end
+        CsrRead, CsrFetch: begin
+          if (grant_i) begin
+            csr_state_q <= CsrData;
+          end
+        end
+        CsrWrite: begin
+          if (desc_write_refused) begin
+            csr_state_q <= CsrAck;
+            csr_err_q   <= 1'b1;
+            csr_rdata_q <= '0;
+          end else if (grant_i) begin
+            csr_state_q <= CsrData;
+          end
+        end
+        CsrData: begin
+          csr_state_q <= CsrAck;
+          csr_err_q   <= 1'b0;
+          csr_rdata_q <= csr_req_i.write ? '0 : row_i[word_o];
+        end
+        default: begin
+          csr_state_q <= CsrIdle;
+        end
+      endcase
+    end
+  end
+
+  assign csr_rsp_o = '{ready: csr_state_q == CsrAck, err: csr_err_q, rdata: csr_rdata_q};
+
+  // Register accesses answer within the bound of the APB stall
+  logic [$clog2(AccessBound+1)-1:0] access_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_wait_q <= '0;
+    end else if (!csr_req_i.valid || csr_rsp_o.ready) begin
+      access_wait_q <= '0;
+    end else if (access_wait_q != '1) begin
+      access_wait_q <= access_wait_q + 1'b1;
+    end
+  end
+
+  `OLT_ASSERT(access_bound_a, access_wait_q < ($clog2(AccessBound + 1))'(AccessBound - 1), clk_i,
+              rst_ni)
+  `OLT_ASSERT(arm_row_arrived_a, !arm_fetch_done_o || row_done_i, clk_i, rst_ni)
+  `OLT_ASSERT(csr_row_arrived_a, csr_state_q != CsrData || row_done_i, clk_i, rst_ni)
+  `OLT_ASSERT(csr_request_held_a, csr_state_q == CsrIdle || csr_req_i.valid, clk_i, rst_ni)
+  `OLT_ASSERT_KNOWN(csr_ready_known_a, csr_rsp_o.ready, clk_i, rst_ni)
+
+endmodule
