@@ -21,10 +21,22 @@ Inputs and state
 
 A dump carries the ten 24-bit correlations, the channel, the generation
 counts, the carrier rate ``CARR_RATE`` and code rate ``CODE_RATE`` the
-integration ran under, ``INT_LEN``, ``DISC``, both loop modes and the loop
-configuration words ``LOOP_CFG0`` to ``LOOP_CFG5``. Only the early, prompt
-and late correlations (``IE, QE, IP, QP, IL, QL``) enter the loops. The
-engine keeps the following state per channel.
+integration ran under, ``INT_LEN``, ``DISC`` and both loop modes. Only the
+early, prompt and late correlations (``IE, QE, IP, QP, IL, QL``) enter the
+loops.
+
+The loop configuration words ``LOOP_CFG0`` to ``LOOP_CFG5`` that apply to a
+dump are those the integration ran under: the words taken by the channel's
+start, or by the ``ARM`` whose commit began the integration. They do not
+travel with the dump. Each start and ``ARM`` fetch writes them into one of
+three configuration entries that the loop engine keeps for the channel, and
+the dump names its entry. The engine reads the entry once, in the cycle
+after it takes the dump, and keeps that copy for the whole computation, so
+a later fetch into the same entry never changes a dump already taken. When
+it takes the last dump before a commit it reports the channel, which lets
+``ARM`` clear.
+
+The engine keeps the following state per channel.
 
 .. list-table::
    :header-rows: 1

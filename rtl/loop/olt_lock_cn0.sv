@@ -100,12 +100,6 @@ module olt_lock_cn0
     first.zero = zero_i;
     first.disc = disc_i;
     first.int_len = (int_len_i == '0) ? 5'd1 : int_len_i;
-    window_length = 4'(bit_length(32'(cn0_window_i)));
-    if (window_length < 4'd2) begin
-      first.window_log = 3'd1;
-    end else begin
-      first.window_log = 3'(window_length - 4'd1);
-    end
     first.st = state_i;
     first.raw_i = prompt_i.i;
     first.raw_q = prompt_i.q;
@@ -114,6 +108,14 @@ module olt_lock_cn0
 
     for (int unsigned s = 1; s < LastStage; s++) begin
       stage_d[s+1] = stage_q[s];
+    end
+
+    // Take the C/N0 window, which arrives a cycle after the dump
+    window_length = 4'(bit_length(32'(cn0_window_i)));
+    if (window_length < 4'd2) begin
+      stage_d[2].window_log = 3'd1;
+    end else begin
+      stage_d[2].window_log = 3'(window_length - 4'd1);
     end
 
     // Choose the window shift and scale the prompt

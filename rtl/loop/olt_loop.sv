@@ -4,26 +4,30 @@ module olt_loop
   import olt_pkg::*;
   import olt_loop_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          srst_req_i,
-    input  logic          dump_valid_i,
-    output logic          dump_ready_o,
-    input  olt_dump_t     dump_i,
-    output logic          update_valid_o,
-    output olt_update_t   update_o,
-    output logic          rec_valid_o,
-    input  logic          rec_ready_i,
-    output olt_dump_rec_t rec_o,
-    input  olt_csr_req_t  csr_req_i,
-    output olt_csr_rsp_t  csr_rsp_o,
-    output logic          drop_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              srst_req_i,
+    input  logic              dump_valid_i,
+    output logic              dump_ready_o,
+    input  olt_dump_t         dump_i,
+    input  olt_cfg_write_t    cfg_write_i,
+    output olt_commit_taken_t commit_taken_o,
+    output logic              update_valid_o,
+    output olt_update_t       update_o,
+    output logic              rec_valid_o,
+    input  logic              rec_ready_i,
+    output olt_dump_rec_t     rec_o,
+    input  olt_csr_req_t      csr_req_i,
+    output olt_csr_rsp_t      csr_rsp_o,
+    output logic              drop_o
 );
 
   `include "olt_assert.svh"
 
   localparam int unsigned DumpWidth = $bits(olt_dump_t);
   localparam logic [ApbAddrWidth-1:0] DropCountAddr = LoopBase;
+  localparam int unsigned ClearDelay = 1024;
+  localparam int unsigned ClearDelayWidth = $clog2(ClearDelay + 1);
 
   typedef struct packed {
     logic [ChannelWidth-1:0] channel;
@@ -56,6 +60,17 @@ module olt_loop
   logic [TagWidth-1:0] buffer_raddr;
   logic [DumpWidth-1:0] buffer_rdata_raw;
   olt_dump_t buffer_rdata;
+
+  // Configuration RAM and the copy of each dump's entry
+  logic [CfgAddrWidth-1:0] cfg_waddr;
+  logic [CfgAddrWidth-1:0] cfg_raddr;
+  logic [CfgAddrWidth-1:0] cfg_accept_addr;
+  logic [CfgWidth-1:0] cfg_rdata_raw;
+  olt_loop_cfg_t cfg_rdata;
+  logic cfg_hold_re;
+  logic [TagWidth-1:0] cfg_hold_raddr;
+  logic [CfgWidth-1:0] cfg_hold_rdata_raw;
+  olt_loop_cfg_t cfg_hold_rdata;
 
   // Stage 0 decisions
   logic chan_valid;
@@ -97,7 +112,7 @@ module olt_loop
   olt_csr_rsp_t csr_rsp_q;
 
   // Accept one dump per service interval
-  assign dump_ready_o = running_q && (phase_q == '0) && !srst_req_i;
+  assign dump_ready_o = running_q && (phase_q == '0);
   assign accept = dump_valid_i && dump_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -109,11 +124,7 @@ module olt_loop
     end else begin
       phase_q   <= phase_q + 1'b1;
       running_q <= 1'b1;
-      if (srst_req_i) begin
-        valid_q <= '0;
-      end else begin
-        valid_q <= {valid_q[LastStage-1:0], accept};
-      end
+      valid_q   <= {valid_q[LastStage-1:0], accept};
       if (accept) begin
         tag_q <= tag_q + 1'b1;
       end
@@ -133,8 +144,54 @@ module olt_loop
     stage_q[1].zero <= zero_power;
   end
 
-  // Keep the dump for the configuration and the record. It is read back where the units need
-  // it instead of being carried along the pipeline.
+  // Report a commit dump in its accept cycle
+  assign commit_taken_o.valid = accept && dump_i.commit;
+  assign commit_taken_o.channel = dump_i.channel;
+
+  // Write configuration entries whenever they arrive
+  assign cfg_waddr = cfg_addr(cfg_write_i.channel, cfg_write_i.select);
+  assign cfg_raddr = cfg_addr(dump_q.channel, dump_q.cfg_select);
+  assign cfg_accept_addr = cfg_addr(dump_i.channel, dump_i.cfg_select);
+
+  // Read the dump's entry in the cycle after the accept. A fetch may rewrite the entry from
+  // the next cycle on while the dump is still in the pipeline, so the entry is copied by tag
+  // and never read again.
+  olt_ram_1r1w #(
+      .Width(CfgWidth),
+      .Depth(CfgDepth),
+      .Macro(1'b1)
+  ) u_cfg (
+      .clk_i  (clk_i),
+      .we_i   (cfg_write_i.valid),
+      .waddr_i(cfg_waddr),
+      .wdata_i(cfg_write_i.cfg),
+      .re_i   (valid_q[0]),
+      .raddr_i(cfg_raddr),
+      .rdata_o(cfg_rdata_raw)
+  );
+
+  assign cfg_rdata = olt_loop_cfg_t'(cfg_rdata_raw);
+
+  olt_ram_1r1w #(
+      .Width(CfgWidth),
+      .Depth(BufferDepth)
+  ) u_cfg_hold (
+      .clk_i  (clk_i),
+      .we_i   (valid_q[1]),
+      .waddr_i(stage_q[1].tag),
+      .wdata_i(cfg_rdata_raw),
+      .re_i   (cfg_hold_re),
+      .raddr_i(cfg_hold_raddr),
+      .rdata_o(cfg_hold_rdata_raw)
+  );
+
+  assign cfg_hold_re = valid_q[StageConfig] || valid_q[StageLateConfig];
+  assign cfg_hold_raddr = valid_q[StageConfig] ? stage_q[StageConfig].tag :
+      stage_q[StageLateConfig].tag;
+  assign cfg_hold_rdata = olt_loop_cfg_t'(cfg_hold_rdata_raw);
+
+  // Keep the dump for the filter and the record. It is read back where the units need it
+  // instead of being carried along the pipeline.
   olt_ram_1r1w #(
       .Width(DumpWidth),
       .Depth(BufferDepth)
@@ -148,15 +205,9 @@ module olt_loop
       .rdata_o(buffer_rdata_raw)
   );
 
-  always_comb begin
-    buffer_re = valid_q[StageConfig] || valid_q[StageLateConfig] || valid_q[StageRecordRead];
-    buffer_raddr = stage_q[StageRecordRead].tag;
-    if (valid_q[StageConfig]) begin
-      buffer_raddr = stage_q[StageConfig].tag;
-    end else if (valid_q[StageLateConfig]) begin
-      buffer_raddr = stage_q[StageLateConfig].tag;
-    end
-  end
+  assign buffer_re = valid_q[StageLateConfig] || valid_q[StageRecordRead];
+  assign buffer_raddr = valid_q[StageLateConfig] ? stage_q[StageLateConfig].tag :
+      stage_q[StageRecordRead].tag;
 
   assign buffer_rdata = olt_dump_t'(buffer_rdata_raw);
 
@@ -172,8 +223,8 @@ module olt_loop
       state_cmd_we_q   <= 1'b0;
       state_cmd_addr_q <= '0;
     end else begin
-      state_cmd_en_q <= !srst_req_i && (valid_q[StageStateRead-1] || valid_q[StageWrite-1]);
-      state_cmd_we_q <= !srst_req_i && valid_q[StageWrite-1];
+      state_cmd_en_q <= valid_q[StageStateRead-1] || valid_q[StageWrite-1];
+      state_cmd_we_q <= valid_q[StageWrite-1];
       state_cmd_addr_q <= valid_q[StageStateRead-1] ?
           StateAddrWidth'(stage_q[StageStateRead-1].channel) :
           StateAddrWidth'(stage_q[StageWrite-1].channel);
@@ -237,7 +288,7 @@ module olt_loop
   olt_loop_disc u_disc (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .flush_i      (srst_req_i),
+      .flush_i      (1'b0),
       .start_i      (valid_q[0]),
       .corr_i       (dump_q.corr),
       .zero_i       (zero_power),
@@ -260,15 +311,15 @@ module olt_loop
   olt_lock_cn0 u_lock (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (srst_req_i),
+      .flush_i     (1'b0),
       .start_i     (valid_q[0]),
       .prompt_i    (dump_q.corr[TapPrompt]),
       .zero_i      (zero_power),
       .disc_i      (dump_q.disc),
       .int_len_i   (dump_q.int_len),
-      .cn0_window_i(dump_q.loop_cfg.cn0_window),
+      .cn0_window_i(cfg_rdata.cn0_window),
       .state_i     (lock_eff),
-      .cfg_i       (buffer_rdata.loop_cfg),
+      .cfg_i       (cfg_hold_rdata),
       .phase_i     (phase_disc),
       .freq_i      (freq_disc),
       .freq_hold_i (freq_hold),
@@ -281,12 +332,13 @@ module olt_loop
   olt_loop_filter u_filter (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(srst_req_i),
+      .flush_i(1'b0),
       .start_i(valid_q[0]),
       .zero_i(zero_power),
       .carr_reseed_i(carr_reseed),
       .code_reseed_i(code_reseed),
       .dump_i(buffer_rdata),
+      .cfg_i(cfg_hold_rdata),
       .phase_i(phase_disc),
       .freq_i(freq_disc),
       .code_i(code_disc),
@@ -336,10 +388,28 @@ module olt_loop
     state_wdata.int_len = buffer_rdata.int_len;
   end
 
+  // Clear the channel valid vector a fixed time after a tracking soft reset. Dumps taken
+  // before the reset still pass through the pipeline and must see the old state, and the
+  // first dump of a restarted channel comes far later.
+  logic [ClearDelayWidth-1:0] clear_count_q;
+  logic clear_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_count_q <= '0;
+    end else if (srst_req_i) begin
+      clear_count_q <= ClearDelayWidth'(ClearDelay);
+    end else if (clear_count_q != '0) begin
+      clear_count_q <= clear_count_q - 1'b1;
+    end
+  end
+
+  assign clear_valid = clear_count_q == ClearDelayWidth'(1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chan_valid_q <= '0;
-    end else if (srst_req_i) begin
+    end else if (clear_valid) begin
       chan_valid_q <= '0;
     end else if (valid_q[StageWrite]) begin
       chan_valid_q[stage_q[StageWrite].channel] <= 1'b1;
@@ -351,7 +421,7 @@ module olt_loop
     if (!rst_ni) begin
       update_valid_q <= 1'b0;
     end else begin
-      update_valid_q <= valid_q[StageWrite] && !srst_req_i;
+      update_valid_q <= valid_q[StageWrite];
     end
   end
 
@@ -434,8 +504,26 @@ module olt_loop
               state_cmd_en_q == (valid_q[StageStateRead] || valid_q[StageWrite]), clk_i, rst_ni)
   `OLT_ASSERT(state_port_a, $onehot0({accept, valid_q[StageStateRead], valid_q[StageWrite]}),
               clk_i, rst_ni)
-  `OLT_ASSERT(buffer_port_a, $onehot0({valid_q[StageConfig], valid_q[StageLateConfig],
-                                       valid_q[StageRecordRead]}), clk_i, rst_ni)
+  `OLT_ASSERT(buffer_port_a, $onehot0({valid_q[StageLateConfig], valid_q[StageRecordRead]}), clk_i,
+              rst_ni)
+  `OLT_ASSERT(cfg_hold_port_a, $onehot0({valid_q[StageConfig], valid_q[StageLateConfig]}), clk_i,
+              rst_ni)
+  `OLT_ASSERT(
+      cfg_write_range_a,
+      !cfg_write_i.valid || ((int'(cfg_write_i.channel) < NumChannels) && (int'(cfg_write_i.select) < NumCfgEntries)),
+      clk_i, rst_ni)
+  `OLT_ASSERT(
+      cfg_read_range_a,
+      !accept || ((int'(dump_i.channel) < NumChannels) && (int'(dump_i.cfg_select) < NumCfgEntries)),
+      clk_i, rst_ni)
+  `OLT_ASSERT(commit_at_accept_a, !commit_taken_o.valid || accept, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(clear_in_flight_a, clear_valid && valid_q != '0, clk_i, rst_ni)
+
+  // A dump's entry is not rewritten between its accept and its read
+  `OLT_ASSERT_NEVER(cfg_accept_write_a,
+                    accept && cfg_write_i.valid && (cfg_waddr == cfg_accept_addr), clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(cfg_read_write_a, valid_q[0] && cfg_write_i.valid && (cfg_waddr == cfg_raddr),
+                    clk_i, rst_ni)
   `OLT_ASSERT(cordic_port_a, !(disc_cordic_req.valid && lock_cordic_req.valid), clk_i, rst_ni)
   `OLT_ASSERT(cordic_idle_a, disc_cordic_req.valid || (disc_cordic_req == '0), clk_i, rst_ni)
   `OLT_ASSERT(cordic_idle_lock_a, lock_cordic_req.valid || (lock_cordic_req == '0), clk_i, rst_ni)
@@ -446,9 +534,8 @@ module olt_loop
       !(valid_q[StagePromptAngle+CordicLatency] || valid_q[StageEarlyMag+CordicLatency] || valid_q[StageLateMag+CordicLatency] || valid_q[StageFllAngle+CordicLatency]) || cordic_rsp_valid,
       clk_i, rst_ni)
 
-  // Dumps and register requests hold while they wait, except that a soft reset withdraws the queue
-  `OLT_ASSERT_STABLE_VALID(dump_stable_a, dump_valid_i, dump_ready_o, dump_i, clk_i,
-                           rst_ni && !srst_req_i)
+  // Dumps and register requests hold while they wait
+  `OLT_ASSERT_STABLE_VALID(dump_stable_a, dump_valid_i, dump_ready_o, dump_i, clk_i, rst_ni)
   `OLT_ASSERT(csr_held_a, !(csr_rsp_q.ready && !csr_req_i.valid), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
@@ -462,9 +549,6 @@ module olt_loop
       inflight_q <= '0;
       pending_q <= '0;
       age_q <= '0;
-    end else if (srst_req_i) begin
-      inflight_q <= '0;
-      pending_q  <= '0;
     end else begin
       for (int unsigned b = 0; b < BufferDepth; b++) begin
         if (pending_q[b]) begin

@@ -12,6 +12,7 @@ module olt_loop_filter
     input  logic                            carr_reseed_i,
     input  logic                            code_reseed_i,
     input  olt_dump_t                       dump_i,
+    input  olt_loop_cfg_t                   cfg_i,
     input  logic signed     [DiscWidth-1:0] phase_i,
     input  logic signed     [DiscWidth-1:0] freq_i,
     input  logic signed     [DiscWidth-1:0] code_i,
@@ -28,7 +29,7 @@ module olt_loop_filter
   localparam int unsigned StageCarrier = StagePhaseDisc;
   localparam int unsigned StageFll = StageFreqDisc;
   localparam int unsigned StageInteg = StageStateRead + 1;
-  localparam int unsigned StageAid = StageCodeDisc - 1;
+  localparam int unsigned StageAid = StageInteg + 10;
   localparam logic signed [RateWidth:0] CarrMax = 33'sd2147483647;
   localparam logic signed [RateWidth:0] CarrMin = -33'sd2147483648;
 
@@ -68,9 +69,7 @@ module olt_loop_filter
 
   always_comb begin
     olt_filter_stage_t first;
-    logic signed [IntegWidth+3:0] sum;
     logic signed [RateWidth:0] delta;
-    logic signed [IntegWidth:0] rate;
     logic signed [IntegWidth+2:0] code_rate;
 
     // Take the dump
@@ -85,17 +84,17 @@ module olt_loop_filter
     end
 
     // Take the PLL gains and the phase discriminator
-    stage_d[StageCarrier+1].cfg.pll_k1 = dump_i.loop_cfg.pll_k1;
-    stage_d[StageCarrier+1].cfg.pll_k2 = dump_i.loop_cfg.pll_k2;
-    stage_d[StageCarrier+1].cfg.pll_k3 = dump_i.loop_cfg.pll_k3;
+    stage_d[StageCarrier+1].cfg.pll_k1 = cfg_i.pll_k1;
+    stage_d[StageCarrier+1].cfg.pll_k2 = cfg_i.pll_k2;
+    stage_d[StageCarrier+1].cfg.pll_k3 = cfg_i.pll_k3;
     stage_d[StageCarrier+1].phase = phase_i;
 
     // Take the remaining gains, modes and rates
-    stage_d[StageFll+1].cfg.fll_k1 = dump_i.loop_cfg.fll_k1;
-    stage_d[StageFll+1].cfg.fll_k2 = dump_i.loop_cfg.fll_k2;
-    stage_d[StageFll+1].cfg.dll_k1 = dump_i.loop_cfg.dll_k1;
-    stage_d[StageFll+1].cfg.dll_k2 = dump_i.loop_cfg.dll_k2;
-    stage_d[StageFll+1].cfg.aid_ratio = dump_i.loop_cfg.aid_ratio;
+    stage_d[StageFll+1].cfg.fll_k1 = cfg_i.fll_k1;
+    stage_d[StageFll+1].cfg.fll_k2 = cfg_i.fll_k2;
+    stage_d[StageFll+1].cfg.dll_k1 = cfg_i.dll_k1;
+    stage_d[StageFll+1].cfg.dll_k2 = cfg_i.dll_k2;
+    stage_d[StageFll+1].cfg.aid_ratio = cfg_i.aid_ratio;
     stage_d[StageFll+1].carr_mode = dump_i.carr_mode;
     stage_d[StageFll+1].code_mode = dump_i.code_mode;
     stage_d[StageFll+1].dump_carr = dump_i.carr_rate;
@@ -112,8 +111,6 @@ module olt_loop_filter
     // Scale the FLL terms
     stage_d[StageFll+1].freq = freq_i;
     stage_d[StageFll+3].fll2 = gain_term(carr_product, stage_q[StageFll+2].cfg.fll_k2[15:12]);
-    stage_d[StageFll+3].pll3_fll2 = 33'(stage_q[StageFll+2].pll3) +
-        33'(gain_term(carr_product, stage_q[StageFll+2].cfg.fll_k2[15:12]));
     stage_d[StageFll+4].fll1 = gain_term(carr_product, stage_q[StageFll+3].cfg.fll_k1[15:12]);
 
     // Reseed the integrators
@@ -127,32 +124,41 @@ module olt_loop_filter
       stage_d[StageInteg+1].integ.cref = stage_q[StageInteg].dump_carr;
     end
 
+    // Combine the acceleration terms
+    stage_d[StageInteg+2].pll3_fll2 = 33'(stage_q[StageInteg+1].pll3) +
+        33'(stage_q[StageInteg+1].fll2);
+    stage_d[StageInteg+2].vel_pll2 = 42'(stage_q[StageInteg+1].integ.vel) +
+        42'(stage_q[StageInteg+1].pll2);
+
     // Advance the acceleration integrator
-    sum = 44'(stage_q[StageInteg+1].integ.acc) + 44'(stage_q[StageInteg+1].pll3_fll2);
-    if (carr_active(stage_q[StageInteg+1])) begin
-      stage_d[StageInteg+2].integ.acc = sat_integ(sum);
+    stage_d[StageInteg+3].acc_sum = 44'(stage_q[StageInteg+2].integ.acc) +
+        44'(stage_q[StageInteg+2].pll3_fll2);
+    if (carr_active(stage_q[StageInteg+3])) begin
+      stage_d[StageInteg+4].integ.acc = sat_integ(stage_q[StageInteg+3].acc_sum);
     end
 
     // Advance the rate integrator
-    stage_d[StageInteg+2].vel_pll2 = 42'(stage_q[StageInteg+1].integ.vel) +
-        42'(stage_q[StageInteg+1].pll2);
-    stage_d[StageInteg+3].vel_sum = 43'(stage_q[StageInteg+2].vel_pll2) +
-        43'(stage_q[StageInteg+2].integ.acc >>> 8);
-    sum = 44'(stage_q[StageInteg+3].vel_sum) + 44'(stage_q[StageInteg+3].fll1);
-    if (carr_active(stage_q[StageInteg+3])) begin
-      stage_d[StageInteg+4].integ.vel = sat_integ(sum);
+    stage_d[StageInteg+5].vel_sum = 43'(stage_q[StageInteg+4].vel_pll2) +
+        43'(stage_q[StageInteg+4].integ.acc >>> 8);
+    stage_d[StageInteg+6].vel_total = 44'(stage_q[StageInteg+5].vel_sum) +
+        44'(stage_q[StageInteg+5].fll1);
+    if (carr_active(stage_q[StageInteg+6])) begin
+      stage_d[StageInteg+7].integ.vel = sat_integ(stage_q[StageInteg+6].vel_total);
     end
 
     // Form the carrier rate
-    rate = (41'(stage_q[StageInteg+4].integ.vel) + 41'(stage_q[StageInteg+4].pll1)) >>> 8;
-    if (!carr_active(stage_q[StageInteg+4])) begin
-      stage_d[StageInteg+5].carr_rate = stage_q[StageInteg+4].dump_carr;
-    end else if (!rate[IntegWidth] && rate[IntegWidth:RateWidth-1] != '0) begin
-      stage_d[StageInteg+5].carr_rate = CarrMax[RateWidth-1:0];
-    end else if (rate[IntegWidth] && rate[IntegWidth:RateWidth-1] != '1) begin
-      stage_d[StageInteg+5].carr_rate = CarrMin[RateWidth-1:0];
+    stage_d[StageInteg+8].rate_sum = (41'(stage_q[StageInteg+7].integ.vel) +
+        41'(stage_q[StageInteg+7].pll1)) >>> 8;
+    if (!carr_active(stage_q[StageInteg+8])) begin
+      stage_d[StageInteg+9].carr_rate = stage_q[StageInteg+8].dump_carr;
+    end else if (!stage_q[StageInteg+8].rate_sum[IntegWidth] &&
+                 stage_q[StageInteg+8].rate_sum[IntegWidth:RateWidth-1] != '0) begin
+      stage_d[StageInteg+9].carr_rate = CarrMax[RateWidth-1:0];
+    end else if (stage_q[StageInteg+8].rate_sum[IntegWidth] &&
+                 stage_q[StageInteg+8].rate_sum[IntegWidth:RateWidth-1] != '1) begin
+      stage_d[StageInteg+9].carr_rate = CarrMin[RateWidth-1:0];
     end else begin
-      stage_d[StageInteg+5].carr_rate = RateWidth'(rate);
+      stage_d[StageInteg+9].carr_rate = RateWidth'(stage_q[StageInteg+8].rate_sum);
     end
 
     // Form the aiding input
@@ -167,30 +173,32 @@ module olt_loop_filter
 
     // Scale the DLL and aiding terms
     stage_d[StageCodeDisc+1].code = code_i;
+    stage_d[StageCodeDisc+3].dll2 =
+        gain_term(code_product, stage_q[StageCodeDisc+2].cfg.dll_k2[15:12]);
+    stage_d[StageCodeDisc+4].dll1 =
+        gain_term(code_product, stage_q[StageCodeDisc+3].cfg.dll_k1[15:12]);
     stage_d[StageAid+3].aid = 32'(code_product >>> 6);
-    stage_d[StageAid+4].dll2 = gain_term(code_product, stage_q[StageAid+3].cfg.dll_k2[15:12]);
-    stage_d[StageAid+5].dll1 = gain_term(code_product, stage_q[StageAid+4].cfg.dll_k1[15:12]);
-    stage_d[StageAid+5].aid_dll1 = 33'(stage_q[StageAid+4].aid) +
-        33'(gain_term(code_product, stage_q[StageAid+4].cfg.dll_k1[15:12]));
 
     // Advance the code integrator
-    sum = 44'(stage_q[StageAid+4].integ.cint) + 44'(stage_q[StageAid+4].dll2);
-    if (code_active(stage_q[StageAid+4])) begin
-      stage_d[StageAid+5].integ.cint = sat_integ(sum);
+    stage_d[StageCodeDisc+4].cint_sum = 44'(stage_q[StageCodeDisc+3].integ.cint) +
+        44'(stage_q[StageCodeDisc+3].dll2);
+    if (code_active(stage_q[StageCodeDisc+4])) begin
+      stage_d[StageCodeDisc+5].integ.cint = sat_integ(stage_q[StageCodeDisc+4].cint_sum);
     end
 
     // Form the code rate
-    stage_d[StageAid+6].code_sum = 43'(stage_q[StageAid+5].integ.cint) +
-        43'(stage_q[StageAid+5].aid_dll1);
-    code_rate = stage_q[StageAid+6].code_sum >>> 8;
-    if (!code_active(stage_q[StageAid+6])) begin
-      stage_d[StageAid+7].code_rate = stage_q[StageAid+6].dump_code;
+    stage_d[StageAid+4].aid_dll1 = 33'(stage_q[StageAid+3].aid) + 33'(stage_q[StageAid+3].dll1);
+    stage_d[StageAid+5].code_sum = 43'(stage_q[StageAid+4].integ.cint) +
+        43'(stage_q[StageAid+4].aid_dll1);
+    code_rate = stage_q[StageAid+5].code_sum >>> 8;
+    if (!code_active(stage_q[StageAid+5])) begin
+      stage_d[StageAid+6].code_rate = stage_q[StageAid+5].dump_code;
     end else if (code_rate < 0) begin
-      stage_d[StageAid+7].code_rate = '0;
+      stage_d[StageAid+6].code_rate = '0;
     end else if (code_rate > 43'(MaxCodeRate)) begin
-      stage_d[StageAid+7].code_rate = MaxCodeRate;
+      stage_d[StageAid+6].code_rate = MaxCodeRate;
     end else begin
-      stage_d[StageAid+7].code_rate = RateWidth'(code_rate);
+      stage_d[StageAid+6].code_rate = RateWidth'(code_rate);
     end
   end
 
@@ -201,7 +209,7 @@ module olt_loop_filter
     unique case (1'b1)
       valid_q[StageCarrier]: begin
         carr_mult_a = MultWidth'(phase_i);
-        carr_mult_b = MultWidth'(dump_i.loop_cfg.pll_k3[11:0]);
+        carr_mult_b = MultWidth'(cfg_i.pll_k3[11:0]);
       end
       valid_q[StageCarrier+1]: begin
         carr_mult_a = MultWidth'(stage_q[StageCarrier+1].phase);
@@ -213,7 +221,7 @@ module olt_loop_filter
       end
       valid_q[StageFll]: begin
         carr_mult_a = MultWidth'(freq_i);
-        carr_mult_b = MultWidth'(dump_i.loop_cfg.fll_k2[11:0]);
+        carr_mult_b = MultWidth'(cfg_i.fll_k2[11:0]);
       end
       valid_q[StageFll+1]: begin
         carr_mult_a = MultWidth'(stage_q[StageFll+1].freq);
@@ -229,17 +237,17 @@ module olt_loop_filter
     code_mult_a = '0;
     code_mult_b = '0;
     unique case (1'b1)
+      valid_q[StageCodeDisc]: begin
+        code_mult_a = MultWidth'(code_i);
+        code_mult_b = MultWidth'(stage_q[StageCodeDisc].cfg.dll_k2[11:0]);
+      end
+      valid_q[StageCodeDisc+1]: begin
+        code_mult_a = MultWidth'(stage_q[StageCodeDisc+1].code);
+        code_mult_b = MultWidth'(stage_q[StageCodeDisc+1].cfg.dll_k1[11:0]);
+      end
       valid_q[StageAid]: begin
         code_mult_a = MultWidth'(stage_q[StageAid].carr_delta);
         code_mult_b = MultWidth'(stage_q[StageAid].cfg.aid_ratio);
-      end
-      valid_q[StageAid+1]: begin
-        code_mult_a = MultWidth'(code_i);
-        code_mult_b = MultWidth'(stage_q[StageAid+1].cfg.dll_k2[11:0]);
-      end
-      valid_q[StageAid+2]: begin
-        code_mult_a = MultWidth'(stage_q[StageAid+2].code);
-        code_mult_b = MultWidth'(stage_q[StageAid+2].cfg.dll_k1[11:0]);
       end
       default: begin
       end
@@ -269,7 +277,7 @@ module olt_loop_filter
   `OLT_ASSERT(carr_mult_one_use_a, $onehot0({valid_q[StageCarrier], valid_q[StageCarrier+1],
                                              valid_q[StageCarrier+2], valid_q[StageFll],
                                              valid_q[StageFll+1]}), clk_i, rst_ni)
-  `OLT_ASSERT(code_mult_one_use_a, $onehot0({valid_q[StageAid], valid_q[StageAid+1],
-                                             valid_q[StageAid+2]}), clk_i, rst_ni)
+  `OLT_ASSERT(code_mult_one_use_a, $onehot0({valid_q[StageCodeDisc], valid_q[StageCodeDisc+1],
+                                             valid_q[StageAid]}), clk_i, rst_ni)
 
 endmodule

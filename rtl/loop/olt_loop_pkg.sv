@@ -7,7 +7,7 @@ package olt_loop_pkg;
   // Service grid and pipeline depth, in cycles
   localparam int unsigned ServiceInterval = 8;
   localparam int unsigned GridPhaseWidth = 3;
-  localparam int unsigned LastStage = 49;
+  localparam int unsigned LastStage = 52;
   localparam int unsigned MaxLatency = 150;
   localparam int unsigned CordicLatency = 18;
 
@@ -21,7 +21,7 @@ package olt_loop_pkg;
   localparam int unsigned StageConfig = 20;
   localparam int unsigned StageLateConfig = 33;
   localparam int unsigned StageStateRead = 35;
-  localparam int unsigned StageRecordRead = 48;
+  localparam int unsigned StageRecordRead = LastStage - 1;
   localparam int unsigned StageWrite = LastStage;
 
   // Results seen by other units
@@ -45,6 +45,11 @@ package olt_loop_pkg;
   localparam int unsigned BufferDepth = ServiceInterval;
   localparam int unsigned TagWidth = $clog2(BufferDepth);
   localparam int unsigned StateAddrWidth = $clog2(NumChannels);
+
+  // Configuration RAM, NumCfgEntries words a channel
+  localparam int unsigned CfgWidth = $bits(olt_loop_cfg_t);
+  localparam int unsigned CfgDepth = NumCfgEntries * NumChannels;
+  localparam int unsigned CfgAddrWidth = $clog2(CfgDepth);
 
   typedef enum logic [1:0] {
     CordicTwoQuadrant = 2'd0,
@@ -207,12 +212,22 @@ package olt_loop_pkg;
     logic signed [IntegWidth+1:0] vel_pll2;
     logic signed [32:0] aid_dll1;
     olt_loop_integ_t integ;
+    logic signed [IntegWidth+3:0] acc_sum;
     logic signed [IntegWidth+2:0] vel_sum;
+    logic signed [IntegWidth+3:0] vel_total;
+    logic signed [IntegWidth:0] rate_sum;
+    logic signed [IntegWidth+3:0] cint_sum;
     logic signed [RateWidth-1:0] carr_rate;
     logic signed [NormWidth-1:0] carr_delta;
     logic signed [IntegWidth+2:0] code_sum;
     logic [RateWidth-1:0] code_rate;
   } olt_filter_stage_t;
+
+  // Configuration RAM word of a channel's entry
+  function automatic logic [CfgAddrWidth-1:0] cfg_addr(input logic [ChannelWidth-1:0] channel,
+                                                       input logic [CfgSelectWidth-1:0] select);
+    return CfgAddrWidth'(channel) * CfgAddrWidth'(NumCfgEntries) + CfgAddrWidth'(select);
+  endfunction
 
   // Bit length of an unsigned value, 0 for zero
   function automatic logic [5:0] bit_length(input logic [31:0] value);

@@ -42,6 +42,15 @@ void pack_config(const olt_model::LoopConfig& c, uint32_t w[6]) {
   w[5] = c.cn0_off | (uint32_t(c.cn0_window) << 16) | (uint32_t(c.lock_count) << 24);
 }
 
+bool same_config(const olt_model::LoopConfig& a, const olt_model::LoopConfig& b) {
+  uint32_t wa[6], wb[6];
+  pack_config(a, wa);
+  pack_config(b, wb);
+  for (int k = 0; k < 6; k++)
+    if (wa[k] != wb[k]) return false;
+  return true;
+}
+
 Bench::Bench(const std::string& name) : top_(new Vtb_loop), name_(name) {
   top_->clk_i = 0;
   top_->rst_ni = 1;
@@ -55,6 +64,7 @@ void Bench::reset() {
   top_->rst_ni = 0;
   top_->srst_i = 0;
   top_->csr_valid_i = 0;
+  top_->cfg_write_valid_i = 0;
   // Offer a dump throughout the reset, which must not be taken
   top_->dump_valid_i = 1;
   for (int i = 0; i < 4; i++) {
@@ -71,12 +81,57 @@ void Bench::reset() {
   top_->rst_ni = 1;
   queue_.clear();
   inflight_.clear();
+  scribble_queue_.clear();
+  for (Entries& e : entries_) e = Entries();
   reference.reset();
 }
 
+void Bench::push(const olt_model::Dump& dump, bool commit) {
+  Entries& e = entries_[dump.channel];
+  if (!e.used || !e.valid[e.select] || !same_config(e.cfg[e.select], dump.loop)) {
+    uint8_t next = e.used ? uint8_t((e.select + 1) % Entries::kCount) : 0;
+    Item w;
+    w.write = true;
+    w.channel = dump.channel;
+    w.select = next;
+    w.cfg = dump.loop;
+    queue_.push_back(w);
+    e.used = true;
+    e.select = next;
+    e.valid[next] = true;
+    e.cfg[next] = dump.loop;
+  }
+  Item d;
+  d.dump = dump;
+  d.channel = dump.channel;
+  d.select = e.select;
+  d.commit = commit;
+  queue_.push_back(d);
+}
+
 void Bench::drive() {
-  if (!queue_.empty()) {
-    const olt_model::Dump& d = queue_.front();
+  top_->cfg_write_valid_i = 0;
+  top_->dump_valid_i = 0;
+  scribble_now_ = false;
+  if (!queue_.empty() && queue_.front().write) {
+    const Item& w = queue_.front();
+    uint32_t cfg[6];
+    pack_config(w.cfg, cfg);
+    top_->cfg_write_valid_i = 1;
+    top_->cfg_write_channel_i = w.channel;
+    top_->cfg_write_select_i = w.select;
+    for (int k = 0; k < 6; k++) top_->cfg_write_cfg_i.data()[k] = cfg[k];
+  } else if (!scribble_queue_.empty() && scribble_queue_.front()[0] <= cycle) {
+    // Fill an entry whose dump has been taken with random words
+    top_->cfg_write_valid_i = 1;
+    top_->cfg_write_channel_i = uint32_t(scribble_queue_.front()[1]);
+    top_->cfg_write_select_i = uint32_t(scribble_queue_.front()[2]);
+    for (int k = 0; k < 6; k++) top_->cfg_write_cfg_i.data()[k] = uint32_t(scribble_rng_());
+    scribble_now_ = true;
+  }
+  if (!queue_.empty() && !queue_.front().write) {
+    const Item& item = queue_.front();
+    const olt_model::Dump& d = item.dump;
     top_->dump_valid_i = 1;
     top_->dump_channel_i = d.channel;
     top_->dump_count_i = d.count;
@@ -93,25 +148,54 @@ void Bench::drive() {
     top_->dump_disc_i = d.disc_four_quadrant;
     top_->dump_carr_mode_i = d.carr_mode;
     top_->dump_code_mode_i = d.code_mode;
-    uint32_t cfg[6];
-    pack_config(d.loop, cfg);
-    for (int k = 0; k < 6; k++) top_->dump_cfg_i.data()[k] = cfg[k];
-  } else {
-    top_->dump_valid_i = 0;
+    top_->dump_cfg_select_i = item.select;
+    top_->dump_commit_i = item.commit;
   }
   rec_ready_now_ = std::uniform_real_distribution<double>(0, 1)(ready_rng_) < rec_ready_rate_;
   top_->rec_ready_i = rec_ready_now_;
 }
 
 void Bench::sample() {
+  // Retire the configuration write of this cycle
+  if (top_->cfg_write_valid_i) {
+    if (scribble_now_) {
+      scribble_queue_.pop_front();
+      scribbles++;
+    } else {
+      queue_.pop_front();
+      cfg_writes++;
+    }
+  }
+
   // Take a dump on the handshake
-  if (top_->dump_valid_i && top_->dump_ready_o) {
+  bool taken = top_->dump_valid_i && top_->dump_ready_o;
+  bool commit = false;
+  if (taken) {
+    const Item& item = queue_.front();
     Sent s;
-    s.dump = queue_.front();
+    s.dump = item.dump;
+    s.cfg_select = item.select;
+    s.commit = item.commit;
     s.accept_cycle = cycle;
+    commit = item.commit;
+    if (commit) commits_sent++;
+    if (scribble_delay_ > 0) {
+      scribble_queue_.push_back({cycle + uint64_t(scribble_delay_), item.channel, uint64_t(item.select)});
+      entries_[item.channel].valid[item.select] = false;
+    }
     queue_.pop_front();
     inflight_.push_back(s);
     accepted.push_back(s);
+  }
+
+  // Check the commit report against the accept
+  if (top_->commit_taken_valid_o) commits_seen++;
+  if (bool(top_->commit_taken_valid_o) != commit ||
+      (commit && top_->commit_taken_channel_o != inflight_.back().dump.channel)) {
+    mismatches++;
+    std::printf("%s: commit_taken_o %d channel %d at cycle %lu, expected %d\n", name_.c_str(),
+                int(top_->commit_taken_valid_o), int(top_->commit_taken_channel_o), (unsigned long)cycle,
+                int(commit));
   }
   if (top_->drop_o) drops_seen++;
 
@@ -185,18 +269,9 @@ void Bench::step() {
 }
 
 void Bench::soft_reset() {
+  // The pulse keeps every dump; the loop state is forgotten 1,024 cycles later
   top_->srst_i = 1;
-  // The pulse discards every dump in flight; the model state goes with it
-  drive();
-  top_->dump_valid_i = 0;
-  top_->clk_i = 0;
-  top_->eval();
-  top_->clk_i = 1;
-  top_->eval();
-  top_->srst_i = 0;
-  cycle++;
-  inflight_.clear();
-  reference.reset();
+  step();
 }
 
 void Bench::idle(int cycles) {

@@ -3,6 +3,7 @@
 #pragma once
 
 #include <cstdint>
+#include <array>
 #include <deque>
 #include <memory>
 #include <random>
@@ -21,7 +22,28 @@ struct Result {
 
 struct Sent {
   olt_model::Dump dump;
+  uint8_t cfg_select = 0;
+  bool commit = false;
   uint64_t accept_cycle = 0;
+};
+
+// A configuration write, or a dump with the entry it names
+struct Item {
+  bool write = false;
+  uint8_t channel = 0;
+  uint8_t select = 0;
+  olt_model::LoopConfig cfg;
+  olt_model::Dump dump;
+  bool commit = false;
+};
+
+// Configuration entries of one channel as the bench last wrote them
+struct Entries {
+  static constexpr int kCount = 3;
+  bool used = false;
+  uint8_t select = 0;
+  bool valid[kCount] = {false, false, false};
+  olt_model::LoopConfig cfg[kCount];
 };
 
 class Bench {
@@ -34,14 +56,21 @@ class Bench {
   void soft_reset();
   void idle(int cycles);
 
-  // Queue dumps; they are offered in order, one held until accepted
-  void push(const olt_model::Dump& dump) { queue_.push_back(dump); }
-  bool busy() const { return !queue_.empty() || !inflight_.empty(); }
+  // Queue dumps; they are offered in order, one held until accepted. A dump whose
+  // configuration is not in the channel's current entry is preceded by a write of the next
+  // entry in turn, which the dump then names. That entry is never the one of the dump taken
+  // just before, whose read follows its accept by a cycle.
+  void push(const olt_model::Dump& dump, bool commit = false);
+  bool busy() const { return !queue_.empty() || !inflight_.empty() || !scribble_queue_.empty(); }
   // Run until every queued dump has its update, with a cycle watchdog
   bool drain(uint64_t max_cycles);
 
   // Register access, returns false when the watchdog fires
   bool csr(bool write, uint32_t addr, uint32_t wdata, uint32_t* rdata, bool* err);
+
+  // Overwrite each accepted dump's entry with random words this many cycles after the accept
+  // (0: never, at least 2 otherwise), on a second write stream beside the queue
+  void set_scribble(int delay) { scribble_delay_ = delay; }
 
   void set_rec_ready_rate(double rate, uint64_t seed = 12345) {
     rec_ready_rate_ = rate;
@@ -57,6 +86,10 @@ class Bench {
   uint64_t max_latency = 0;
   uint64_t drops_seen = 0;
   uint64_t records_not_ready = 0;
+  uint64_t cfg_writes = 0;
+  uint64_t scribbles = 0;
+  uint64_t commits_sent = 0;
+  uint64_t commits_seen = 0;
   bool check_reference = true;
   olt_model::LoopEngine reference;
 
@@ -65,7 +98,13 @@ class Bench {
   void sample();
 
   std::unique_ptr<Vtb_loop> top_;
-  std::deque<olt_model::Dump> queue_;
+  std::deque<Item> queue_;
+  Entries entries_[olt_model::kNumChannels];
+  int scribble_delay_ = 0;
+  // Scribble writes waiting: cycle due, channel, entry
+  std::deque<std::array<uint64_t, 3>> scribble_queue_;
+  bool scribble_now_ = false;
+  std::mt19937_64 scribble_rng_{777};
   std::deque<Sent> inflight_;
   double rec_ready_rate_ = 1.0;
   std::mt19937_64 ready_rng_{12345};

@@ -77,7 +77,11 @@ Dump signal_dump(int channel, uint64_t count, double amplitude, double phase, do
 void report(Bench& b, const char* name) {
   std::printf("  %s: %lu updates compared, %lu mismatches, max latency %lu cycles\n", name,
               (unsigned long)b.compared, (unsigned long)b.mismatches, (unsigned long)b.max_latency);
+  std::printf("  %s: %lu configuration writes, %lu overwrites after accept, %lu commits sent, %lu reported\n",
+              name, (unsigned long)b.cfg_writes, (unsigned long)b.scribbles, (unsigned long)b.commits_sent,
+              (unsigned long)b.commits_seen);
   check(b.mismatches == 0, "updates and records match the model");
+  check(b.commits_seen == b.commits_sent, "every commit dump reported once on commit_taken_o");
 }
 
 // Run one channel through a list of dumps, one at a time
@@ -278,12 +282,51 @@ Dump random_dump(int channel, uint64_t count, std::mt19937_64& rng, std::map<int
   return d;
 }
 
+void test_config() {
+  std::printf("test config: configuration entries switched at commits and overwritten after accept\n");
+  Bench b("config");
+  b.reset();
+  b.set_scribble(2);
+  std::mt19937_64 rng(11);
+  std::vector<LoopConfig> configs(4, tracking_config());
+  configs[1].pll_k1 = (4 << 12) | 3001;
+  configs[1].pli_thresh = 2048;
+  configs[2].pll_k3 = (9 << 12) | 1500;
+  configs[2].cn0_window = 4;
+  configs[2].lock_count = 2;
+  configs[3].dll_k1 = (6 << 12) | 1000;
+  configs[3].aid_ratio = 1361;
+  configs[3].cn0_on = 30 * 256;
+  std::vector<Dump> dumps;
+  for (int k = 0; k < 60; k++) {
+    Dump d = signal_dump(9, k, 20000, 0.02 * std::sin(0.2 * k), 200, rng);
+    d.loop = configs[(k / 10) % 4];
+    dumps.push_back(d);
+  }
+  int commits = 0;
+  for (int k = 0; k < 60; k++) {
+    bool commit = (k % 10 == 9) && k + 1 < 60;
+    commits += commit;
+    // Offer the dump in a different grid phase each time, so that some wait for the accept
+    b.idle(k % 8);
+    b.push(dumps[k], commit);
+    check(b.drain(kWatchdog), "dump answered before the watchdog");
+  }
+  check(b.commits_sent == uint64_t(commits) && b.commits_seen == uint64_t(commits), "five commits reported");
+  check(b.scribbles == 60, "every entry overwritten after its accept");
+  check(b.accepted[10].cfg_select != b.accepted[9].cfg_select, "the dump after a commit names the other entry");
+  report(b, "config");
+}
+
 void test_random(uint64_t seed, int count) {
   std::printf("test random: seed %lu, %d dumps over 96 channels, back to back\n", (unsigned long)seed, count);
   Bench b("random");
   b.reset();
   b.set_rec_ready_rate(0.9, seed);
+  // Overwrite each entry 8 cycles after its accept, which meets the next accept
+  b.set_scribble(8);
   std::mt19937_64 rng(seed);
+  std::mt19937_64 commit_rng(seed + 100);
   std::map<int, Dump> last;
   std::vector<int> order(96);
   for (int c = 0; c < 96; c++) order[c] = c;
@@ -293,7 +336,8 @@ void test_random(uint64_t seed, int count) {
     std::shuffle(order.begin(), order.end(), rng);
     for (int c : order) {
       if (sent >= count) break;
-      b.push(random_dump(c, frame, rng, last));
+      Dump d = random_dump(c, frame, rng, last);
+      b.push(d, commit_rng() % 20 == 0);
       sent++;
     }
     frame += 40000;
@@ -359,14 +403,19 @@ void test_soft_reset() {
   size_t taken = b.accepted.size();
   b.soft_reset();
   check(b.drain(kWatchdog), "queue drained after the reset");
-  size_t after = b.accepted.size() - taken;
-  std::printf("  %zu dumps taken and %zu answered before the reset, %zu taken and %zu answered after\n", taken,
-              before, after, b.results.size() - before);
+  std::printf("  %zu dumps taken and %zu answered before the reset, %zu answered in all\n", taken, before,
+              b.results.size());
   check(taken > before, "the reset met dumps in flight");
-  check(b.results.size() - before == after, "only dumps taken after the reset are answered");
-  for (size_t k = before; k < b.results.size(); k++)
-    check(b.results[k].update.channel == b.accepted[taken + (k - before)].dump.channel,
-          "answers follow the dumps taken after the reset");
+  check(b.results.size() == 20, "every dump is answered across the reset");
+  for (size_t k = 0; k < b.results.size(); k++)
+    check(b.results[k].update.channel == b.accepted[k].dump.channel, "answers follow the dumps in order");
+
+  // Channels dumping after the clear start from a reseed, as the model does after its reset
+  b.idle(1100);
+  b.reference.reset();
+  for (int c = 0; c < 20; c++) b.push(signal_dump(c, 1, 12000, -0.2, 300, rng));
+  check(b.drain(kWatchdog), "queue drained after the clear");
+  check(b.results.size() == 40, "every dump after the clear is answered");
   report(b, "soft_reset");
 }
 
@@ -431,6 +480,7 @@ int main(int argc, char** argv) {
       {"generation", test_generation},
       {"int_len", test_int_len},
       {"reseed", test_return_to_hardware},
+      {"config", test_config},
       {"throughput", test_throughput},
       {"soft_reset", test_soft_reset},
       {"registers", test_registers},
@@ -439,8 +489,8 @@ int main(int argc, char** argv) {
   };
   if (test == "pll") return loop_tb::run_pll_target(seed);
   if (test == "all") {
-    for (auto& name : {"tracking", "zero_power", "firmware", "generation", "int_len", "reseed", "throughput",
-                       "soft_reset", "hard_reset", "registers"})
+    for (auto& name : {"tracking", "zero_power", "firmware", "generation", "int_len", "reseed", "config",
+                       "throughput", "soft_reset", "hard_reset", "registers"})
       tests[name]();
     for (uint64_t s : {1, 2, 3}) test_random(s, 20000);
   } else if (tests.count(test)) {

@@ -20,7 +20,14 @@ module tb_loop
     input  logic                          dump_disc_i,
     input  logic                          dump_carr_mode_i,
     input  logic                          dump_code_mode_i,
-    input  logic [                 191:0] dump_cfg_i,
+    input  logic [    CfgSelectWidth-1:0] dump_cfg_select_i,
+    input  logic                          dump_commit_i,
+    input  logic                          cfg_write_valid_i,
+    input  logic [      ChannelWidth-1:0] cfg_write_channel_i,
+    input  logic [    CfgSelectWidth-1:0] cfg_write_select_i,
+    input  logic [                 191:0] cfg_write_cfg_i,
+    output logic                          commit_taken_valid_o,
+    output logic [      ChannelWidth-1:0] commit_taken_channel_o,
     output logic                          update_valid_o,
     output logic [      ChannelWidth-1:0] update_channel_o,
     output logic [         RateWidth-1:0] update_carr_rate_o,
@@ -45,6 +52,8 @@ module tb_loop
 );
 
   olt_dump_t dump;
+  olt_cfg_write_t cfg_write;
+  olt_commit_taken_t commit_taken;
   olt_update_t update;
   olt_dump_rec_t rec;
   olt_csr_req_t csr_req;
@@ -65,12 +74,19 @@ module tb_loop
     dump.disc = olt_disc_e'(dump_disc_i);
     dump.carr_mode = olt_loop_mode_e'(dump_carr_mode_i);
     dump.code_mode = olt_loop_mode_e'(dump_code_mode_i);
-    dump.loop_cfg = dump_cfg_i;
+    dump.cfg_select = dump_cfg_select_i;
+    dump.commit = dump_commit_i;
   end
+
+  // Assemble the configuration write
+  assign cfg_write.valid = cfg_write_valid_i;
+  assign cfg_write.channel = cfg_write_channel_i;
+  assign cfg_write.select = cfg_write_select_i;
+  assign cfg_write.cfg = cfg_write_cfg_i;
 
   assign csr_req.valid = csr_valid_i;
   assign csr_req.write = csr_write_i;
-  assign csr_req.addr  = csr_addr_i;
+  assign csr_req.addr = csr_addr_i;
   assign csr_req.wdata = csr_wdata_i;
 
   olt_loop u_loop (
@@ -80,6 +96,8 @@ module tb_loop
       .dump_valid_i  (dump_valid_i),
       .dump_ready_o  (dump_ready_o),
       .dump_i        (dump),
+      .cfg_write_i   (cfg_write),
+      .commit_taken_o(commit_taken),
       .update_valid_o(update_valid_o),
       .update_o      (update),
       .rec_valid_o   (rec_valid_o),
@@ -101,6 +119,8 @@ module tb_loop
   assign update_lock_o = {update.lock.code, update.lock.freq, update.lock.phase};
   assign update_cn0_o = update.cn0;
   assign rec_o = rec;
+  assign commit_taken_valid_o = commit_taken.valid;
+  assign commit_taken_channel_o = commit_taken.channel;
   assign csr_ready_o = csr_rsp.ready;
   assign csr_err_o = csr_rsp.err;
   assign csr_rdata_o = csr_rsp.rdata;
