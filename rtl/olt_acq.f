@@ -4,6 +4,7 @@ rtl/common/olt_ram_1p.sv
 rtl/common/olt_ram_1r1w.sv
 rtl/common/olt_sync_2ff.sv
 rtl/common/olt_rst_sync.sv
+rtl/common/olt_clk_gate.sv
 rtl/acq/olt_acq_pkg.sv
 rtl/acq/olt_acq_mul.sv
 rtl/acq/olt_acq_div.sv
@@ -11,6 +12,7 @@ rtl/acq/olt_acq_csr.sv
 rtl/acq/olt_acqbuf.sv
 rtl/acq/olt_acq_replica.sv
 rtl/acq/olt_acq_ctrl.sv
+rtl/acq/olt_acq_replay.sv
 rtl/acq/olt_acq_mag.sv
 rtl/acq/olt_acq_array.sv
 rtl/acq/olt_peak_lane.sv

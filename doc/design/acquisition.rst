@@ -2,12 +2,12 @@ Acquisition engine
 ------------------
 
 The acquisition engine (``olt_acq``) holds the capture buffer
-(``olt_acqbuf``), the sequencer and replay path (``olt_acq_ctrl``), the
-replica generator (``olt_acq_replica``), the 1,024-cell array
-(``olt_acq_array``), the peak logic (``olt_peak``) with its hand-off unit
-(``olt_peak_handoff``) and the register file (``olt_acq_csr``). Its types and
-constants are in ``rtl/acq/olt_acq_pkg.sv`` and its file list is
-``rtl/olt_acq.f``.
+(``olt_acqbuf``), the sequencer (``olt_acq_ctrl``), the replay wipe-off
+(``olt_acq_replay``), the replica generator (``olt_acq_replica``), the
+1,024-cell array (``olt_acq_array``), the peak logic (``olt_peak``) with its
+hand-off unit (``olt_peak_handoff``) and the register file
+(``olt_acq_csr``). Its types and constants are in
+``rtl/acq/olt_acq_pkg.sv`` and its file list is ``rtl/olt_acq.f``.
 
 Capture buffer
 ~~~~~~~~~~~~~~
@@ -15,13 +15,25 @@ Capture buffer
 The buffer takes the frame in the cycle where ``slot`` is 0, so it works
 on one sample per frame. A first stage wipes off the search centre with the
 pre-wipe NCO and the 3-bit table. A second stage adds the mixer output into
-the open output sample and advances the resampler fraction with one 34-bit
+the open output sample and advances the resampler fraction with one 33-bit
 add, whose carries (0 to 2) close the output sample and advance the
-half-chip index. A third stage requantizes to 4 bits and packs four samples
-into a word. The snapshot is 20 one-port banks of 256 x 32 words
-(``olt_ram_1p``), which map to the ASAP7 ``fakeram7_256x32`` macro. The
-capture and the replay never use the banks in the same cycle, because the
-sequencer only replays between captures.
+half-chip index. A pending half-chip step is folded into the added rate a
+cycle ahead, and both wrapped index steps are formed beside the add, so the
+carries only select. A third stage requantizes to 4 bits, a fourth packs
+four samples into a word, and the word is written in the cycle after it is
+complete. The shift, code length and capture length are registered inside
+the buffer, so a change takes effect a cycle after it is written. The
+snapshot is 20 one-port banks of 256 x 32 words (``olt_ram_1p``), which
+map to the ASAP7 ``fakeram7_256x32`` macro. The capture and the replay
+never use the banks in the same cycle, because the sequencer only replays
+between captures and the capture done pulse rises with the last write.
+
+Every access, write or replay read, is registered before it reaches the
+banks, as one enable per bank and one copy of the row address per bank, so
+that no net drives the pins of all 20 macros. The bank of each read is then
+held as a one-hot select, and the read word passes an AND-OR selection into
+a register, so read data reaches ``olt_acq_replay`` three cycles after the
+read request.
 
 Sequencer and replay
 ~~~~~~~~~~~~~~~~~~~~
@@ -37,7 +49,11 @@ The replay issues one snapshot sample per cycle. It reads a word every
 fourth sample and relies on the RAM wrapper holding its read data between
 reads. The bin NCO restarts at phase 0 at the first sample of every capture
 replay. Its rate is formed in two cycles at each dwell start (one 10 x 32
-multiply, then one add), which costs three idle cycles per bin.
+multiply, then one add), which costs three idle cycles per bin. The
+sequencer hands each issued sample to ``olt_acq_replay``, which delays it
+by three stages while the snapshot word is read and registered and wipes it
+off in the next stage, so an item reaches the array four cycles after its
+issue.
 
 Replica generator
 ~~~~~~~~~~~~~~~~~
@@ -52,50 +68,118 @@ older start is dropped by its generation in the tag.
 Cell array
 ~~~~~~~~~~
 
-The replayed item (sample, replica bit and flags) passes a registered
-fan-out of one root, eight branches and 64 leaves, and each leaf drives 16
-cells. The 1,024-stage replica register shifts once per item. The preload
-shifts 1,024 replica bits before the first sample of a pass, and after that
-the bit shifted in with sample ``t`` is the replica of sample ``t + 1``.
-Because a replay is a whole number of code periods, the register is back
-at the pass's start alignment after every bin, so the bins of one pass
-replay back to back.
+The replayed item (sample, replica bit and flags) passes a registered tree
+of one root, eight branches and 64 leaves, and each leaf register drives a
+group of 16 cells. The 1,024-stage replica register shifts once per item.
+The preload shifts 1,024 replica bits before the first sample of a pass, and
+after that the bit shifted in with sample ``t`` is the replica of sample
+``t + 1``. Because a replay is a whole number of code periods, the register
+is back at the pass's start alignment after every bin, so the bins of one
+pass replay back to back.
 
-Each cell holds a 20-bit I and Q coherent sum, a 20-bit holding register
-pair and a 25-bit non-coherent sum. The last sample of a coherent period
-moves the sum into the holding register and restarts it, so no sample is
-lost. The cells are written as arrays with one loop per step, which keeps
-the Verilator model fast.
+Each cell holds a 20-bit I and Q coherent sum and a 20-bit holding register
+pair. The last sample of a coherent period moves the sum into the holding
+register and restarts it, so no sample is lost. The coherent sums are read
+and written with every item, and the holding registers are loaded all at
+once and then shifted as chains, so both stay in flops. The cells are
+written as arrays with one loop per step, which keeps the Verilator model
+fast.
+
+Every branch and leaf register carries a ``keep`` attribute. Without it
+synthesis merges the identical copies of a level into one register that
+drives all 1,024 cells unbuffered.
 
 Drain schedule
 ~~~~~~~~~~~~~~
 
 The holding registers form four chains of 256 cells (chain ``s`` is cells
-``256 s`` to ``256 s + 255``, head first). A drain starts when the last
-sample of a period reaches the leaves and shifts the chains for 256 cycles.
-Each chain head feeds a three-stage magnitude pipeline (absolute values,
-order, add half the smaller). Three cycles after each hold shift the
-non-coherent ring of the chain rotates once, and the value that enters the
-ring tail is the ring head plus the magnitude, or the magnitude alone in
-the first period of a dwell. After 256 rotations every cell is back in
-place. The drain and the ring control pass their own two-level register
-fan-out, matched by local delays at the chain heads. A drain takes about
-265 cycles, which is shorter than the shortest coherent period (512
-samples for a 256-chip code), and an assertion checks that a drain never
-overlaps the next.
+``256 s`` to ``256 s + 255``, head first). A local copy of the item flags
+runs beside the tree, two registers deep, so the drain starts in the cycle
+where the last sample of a period reaches the leaves (cycle 0 below). The
+hold-shift enable passes its own tree of eight branch and 64 leaf registers,
+and a local two-register copy delays it alike for the chain heads.
 
-During the last drain of a dwell the ring inputs also go to ``olt_peak``,
-four per cycle, with the pass, bin and frequency of the dwell.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Step for cell ``256 s + k`` (``k`` 0 to 255)
+   * - 1 to 256
+     - Drain counter asserts the hold-shift enable at the tree root
+   * - 3 + k
+     - Chain head holds the cell and the chains shift
+   * - 5 + k
+     - Read of entry ``k`` in bank ``s`` of the non-coherent sums
+   * - 6 + k
+     - Magnitude out of the three-stage pipeline (absolute values, order,
+       add half the smaller), added to the read word, or taken alone in the
+       first period of a dwell
+   * - 7 + k
+     - Sum registered on the drain output and written back to entry ``k``
+
+A drain therefore ends 262 cycles after it starts, which is shorter than the
+shortest coherent period (512 samples for a 256-chip code). Each entry is
+read and written once per drain, and its write (cycle ``7 + k``) comes
+before the next drain can read it, so no read ever meets a write to the same
+address. An assertion checks that too, and another that a drain never
+starts while the previous one is still active. The first period of a dwell
+writes the magnitudes without reading the banks.
+
+During the last drain of a dwell the drain output also goes to ``olt_peak``,
+four sums per cycle, with the pass, bin and frequency of the dwell. When the
+last sample of a grid or refinement has been issued, the sequencer waits
+until the replay path and the array report idle and then sends the end
+command to the peak logic. The array is idle in the cycle after its last
+drain output, which is the cycle where ``olt_peak`` registers that output.
+Its candidates are in the stream lists two cycles later. The merge does not
+advance while a registered drain or a stream list stage still holds a
+candidate, so it never reads a list that is about to change. The grid sum
+is read only after the merge and the 41-cycle reciprocal, and the refined
+peak 0 only when the 48-cycle detection product is ready, so no settle time
+is added before the command.
+
+Storage and clock gating
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The non-coherent sums (25 bits) are four banks of 256 entries in
+``olt_ram_1r1w`` with ``Macro`` set, one bank per drain pipeline, read and
+written back only by that pipeline. The synthesis build tiles each bank from
+two ``fakeregfile_128x64`` macros.
+
+The replay wipe-off and the whole array, with its four banks, run on a clock
+from ``olt_clk_gate``. Its enable is set while the sequencer is in a state
+that can issue to the array (run start, pass set-up, preload, rate set-up,
+replay and drain wait) and while any flag is still on its way through the
+replay stages, the tree or a drain. The clock therefore runs only within a
+search, from its start to the cycle after the last drain has been taken by
+``olt_peak``, and also stops in between while the sequencer waits for a
+capture or for the peak logic. Because the gated registers are idle whenever
+the clock stops, nothing behind the gate has to change while it is off. The
+sequencer, the capture buffer, the replica generator (whose code port
+handshake and response count must follow a read that is answered after a
+soft reset), the peak logic, the hand-off unit and the registers stay on
+the free-running clock. The soft reset is held until the gated path is idle
+as well, so the clock always stops cleanly.
 
 Peak logic
 ~~~~~~~~~~
 
-Each of the four streams updates its own four-entry list in one cycle per
-candidate: it finds the near entries, drops the candidate when a near entry
-is at least as strong, and otherwise removes the near entries and inserts
-the candidate in order. At the grid's end a fifth list merges the sixteen
-entries in 16 cycles. The grid sum is kept as a 32-bit low half with its
-carry added to the 16-bit high half a cycle later. The reciprocal
+Each of the four streams updates its own four-entry list with one
+candidate per cycle. A first stage registers the candidate with its
+exclusion window, the lowest and highest phase modulo ``2L`` and the
+neighbouring bins, so the list stage only compares each entry against
+these bounds and the magnitude. The list stage finds the near entries,
+drops the candidate when a near entry is at least as strong, and otherwise
+removes the near entries and inserts the candidate in order. The list
+update remains a one-cycle loop because each candidate must see the list
+left by the previous one. At the grid's end a fifth list merges the sixteen
+entries in 19 cycles, because each entry is registered after the 16-way
+select and then passes the same two stages. The grid sum adds the four
+magnitudes of a cycle in two registered stages, and is kept as a 32-bit low
+half with its carry added to the 16-bit high half a cycle later. The code
+length and the cell count ``2L x NUM_BINS`` are registered inside the peak
+logic. The reciprocal
 ``floor(2^40 / (2L x NUM_BINS))`` comes from a 41-cycle restoring divider
 and the floor from a 48-cycle shift-add multiplier, both sequential, so no
 divide operator is used. Detection reuses the multiplier for
@@ -109,9 +193,11 @@ the second run, keeps the stronger one.
 Hand-off
 ~~~~~~~~
 
-The hand-off unit forms the start sample, the two rates (one 10 x 32
-multiply each), ``(S - C0) x R`` with a 32-cycle shift-add multiplier, adds
-the capture phase in two 32-bit halves, reduces the chip modulo ``L`` with
+The hand-off unit forms the start sample and the two rates. Each rate
+product is split into two 10 x 16 multiplies, whose sum and the add of the
+base rate take one cycle each. It then forms ``(S - C0) x R`` with a
+32-cycle shift-add multiplier, adds the capture phase over three cycles (two
+16-bit halves of the fraction, then the carry into the chip), reduces the chip modulo ``L`` with
 a 32-cycle restoring divider and steps an LFSR copy from chip 0 to
 ``(START_CHIP - 21) mod L``. The longest step is 16,382 cycles, well
 inside the 4,096-frame lead (49,152 cycles). It then holds
@@ -119,6 +205,12 @@ inside the 4,096-frame lead (49,152 cycles). It then holds
 
 Cycle budget
 ~~~~~~~~~~~~
+
+An issued sample reaches the cell leaves seven cycles later (four replay
+stages, root, branch and leaf), and the drain of its period ends 262 cycles
+after that. Both latencies are paid once at the end of the grid and once at
+the end of the refinement, because the drains of the other periods overlap
+the replay of the next ones.
 
 .. list-table::
    :header-rows: 1
@@ -141,17 +233,20 @@ Cycle budget
      - 40,920
      -
    * - Last drains, merge, reciprocal, floor, detection
-     - about 800
-     - At the end of the grid and of the refinement
+     - about 780
+     - At the end of the grid and of the refinement, 270 cycles of tree
+       and drain latency each
    * - Total
      - about 1,724,700
      - Target 1,920,000
 
 The measured figures (``make acq_speed``, one 41-bin 1 ms x 10 C/A search
-at 40 dB-Hz) are 1,724,746 cycles from the end of the capture to done and
-1,723,201 in ``SEARCH_CYCLES``, which starts at the first replayed sample.
+at 40 dB-Hz) are 1,724,732 cycles from the end of the capture to done and
+1,723,187 in ``SEARCH_CYCLES``, which starts at the first replayed sample.
 The capture of 10 ms of signal comes before these cycles and is not part of
-the figure.
+the figure. In the same run the clock of the replay path and cells was
+enabled for 1,724,569 cycles between the start and done, so it stayed off
+during the capture, and it was off at done.
 
 Unit testbench
 ~~~~~~~~~~~~~~
@@ -167,6 +262,12 @@ capture count and fraction, the grid by NumPy FFT circular correlation,
 the peak lists, floor, refinement and hand-off. ``acq_run.py`` runs the
 cases and compares. The harness prints each capture's count and fraction so
 that the model can rebuild multi-capture dwells.
+
+The harness presents a frame for ``--frame-cycles`` cycles (1 to 12) with
+``slot`` counting from 0, as the time base does. Most cases use one cycle
+per frame to shorten the captures, which the capture buffer allows because
+it takes the frame in the cycle where ``slot`` is 0. The ``frame_12`` case
+runs at the top-level rate of 12 cycles per frame.
 
 .. list-table::
    :header-rows: 1
@@ -185,7 +286,12 @@ that the model can rebuild multi-capture dwells.
        ``HO_OK`` 0 and the failure event
      - ``make acq_test``
    * - ``soft_reset``
-     - Soft reset in mid-search clears ``BUSY``; the next search completes
+     - 511-chip memory code with hand-off. A soft reset while a code SRAM
+       read is in flight ends only after the read is answered, and one
+       while a hand-off is presented ends only after the channels answer
+       it. Each clears ``BUSY`` and is followed at once by a register read.
+       A third search then matches the model in every result and hand-off
+       field
      - ``make acq_test``
    * - ``boc``
      - BOC search: two captures a quarter chip apart, signal found
@@ -194,16 +300,28 @@ that the model can rebuild multi-capture dwells.
      - C/A, 3 bins, 3 ms x 4: 22 captures, grid, refinement on fresh
        captures and hand-off against the model, signal found
      - ``make acq_test``
+   * - ``far_bins``
+     - Two copies of one code 64 bins apart at the same phase: the peak
+       list against the model holds both
+     - ``make acq_test``
+   * - ``frame_12``
+     - C/A, 5 bins, 1 ms x 2, one frame every 12 cycles: peaks, floor,
+       capture, detection and hand-off against the model, signal found
+     - ``make acq_test``
    * - Search time
-     - Full C/A search (41 bins, 1 ms x 10): cycles, grid against the model
+     - Full C/A search (41 bins, 1 ms x 10): cycles, grid against the
+       model, clock of the cells stopped during the capture and after done
      - ``make acq_speed``
    * - Trials
      - 20 seeded C/A searches at 40 dB-Hz, phase within half a chip and
        frequency within 250 Hz in at least 19
      - ``make acq_trials``
 
-The bench drives one frame every cycle to shorten the captures, which the
-capture buffer allows because it works on any frame with ``slot`` 0.
+The resampler runs on every frame, also before the rates are written, so
+``frame_12`` starts its search 256 frames after the register writes. The
+model assumes one rate from the first frame of a capture on, and at 12
+cycles per frame the first capture could otherwise begin with an output
+sample that was opened under the reset rate.
 
 In the last run of ``make acq_trials`` all 20 seeded searches (seeds 0 to
 19, random PRN, code phase and Doppler within 10 kHz, 40 dB-Hz) found the

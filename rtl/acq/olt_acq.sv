@@ -33,11 +33,12 @@ module olt_acq
 
   `include "olt_assert.svh"
 
-  // Soft reset, held until the code port and the hand-off port are quiet
+  // Soft reset, held until the code port, the hand-off port and the cells are quiet
   logic clear;
   logic srst_busy_q;
   logic replica_idle;
   logic handoff_busy;
+  logic replay_idle;
   logic array_idle;
 
   assign clear = srst_req_i;
@@ -47,7 +48,7 @@ module olt_acq
       srst_busy_q <= 1'b0;
     end else if (srst_req_i) begin
       srst_busy_q <= 1'b1;
-    end else if (replica_idle && !handoff_busy && array_idle) begin
+    end else if (replica_idle && !handoff_busy && replay_idle && array_idle) begin
       srst_busy_q <= 1'b0;
     end
   end
@@ -145,8 +146,9 @@ module olt_acq
       .idle_o      (replica_idle)
   );
 
-  // Sequencer and replay
-  olt_acq_item_t item;
+  // Sequencer
+  olt_acq_issue_t issue;
+  logic array_run;
   olt_acq_peak_cmd_e peak_cmd;
   logic multi;
   logic run;
@@ -173,13 +175,14 @@ module olt_acq
       .cap_frac_i      (cap_frac),
       .rd_en_o         (rd_en),
       .rd_addr_o       (rd_addr),
-      .rd_data_i       (rd_data),
       .rep_start_o     (rep_start),
       .rep_start_half_o(rep_start_half),
       .rep_valid_i     (rep_valid),
       .rep_bit_i       (rep_bit),
       .rep_ready_o     (rep_ready),
-      .item_o          (item),
+      .issue_o         (issue),
+      .array_run_o     (array_run),
+      .replay_idle_i   (replay_idle),
       .array_idle_i    (array_idle),
       .peak_cmd_o      (peak_cmd),
       .multi_o         (multi),
@@ -190,11 +193,33 @@ module olt_acq
       .win_freq_i      (win_freq)
   );
 
+  // Clock of the replay path and the cells. It runs while the sequencer replays or drains and
+  // until the last item and drain have left, so every gated register is idle when it stops.
+  logic array_clk;
+
+  olt_clk_gate u_array_gate (
+      .clk_i(clk_i),
+      .en_i (array_run || !replay_idle || !array_idle),
+      .clk_o(array_clk)
+  );
+
+  // Replay wipe-off
+  olt_acq_item_t item;
+
+  olt_acq_replay u_replay (
+      .clk_i    (array_clk),
+      .rst_ni   (rst_ni),
+      .issue_i  (issue),
+      .rd_data_i(rd_data),
+      .item_o   (item),
+      .idle_o   (replay_idle)
+  );
+
   // Cells
   olt_acq_drain_t drain;
 
   olt_acq_array u_array (
-      .clk_i  (clk_i),
+      .clk_i  (array_clk),
       .rst_ni (rst_ni),
       .item_i (item),
       .drain_o(drain),

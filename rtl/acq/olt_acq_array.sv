@@ -23,19 +23,11 @@ module olt_acq_array
     logic signed [WipeWidth-1:0] zq;
   } bcast_t;
 
-  typedef struct packed {
-    logic hold_shift;
-    logic ring_shift;
-  } drain_ctl_t;
-
+  localparam int unsigned LeavesPerBranch = NumGroups / NumBranches;
   localparam int unsigned MagLatency = 3;
 
-  // Broadcast tree, one root, eight branches, 64 leaves
+  // Broadcast tree root
   olt_acq_item_t root_q;
-  bcast_t [NumBranches-1:0] branch_q;
-  bcast_t leaf_q[NumGroups];
-  olt_acq_tag_t tag_branch_q;
-  olt_acq_tag_t tag_leaf_q;
   bcast_t root_bcast;
 
   assign root_bcast = '{
@@ -51,80 +43,119 @@ module olt_acq_array
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       root_q <= '0;
-      branch_q <= '0;
-      leaf_q <= '{default: '0};
-      tag_branch_q <= '0;
-      tag_leaf_q <= '0;
     end else begin
       root_q <= item_i;
-      for (int b = 0; b < NumBranches; b++) begin
+    end
+  end
+
+  // Broadcast branches and leaves, each leaf driving one group of cells. Every copy is kept,
+  // because synthesis would otherwise merge the identical registers into one driver of all cells.
+  bcast_t branch_q[NumBranches];
+  bcast_t leaf_q  [  NumGroups];
+
+  for (genvar b = 0; b < NumBranches; b++) begin : g_branch
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        branch_q[b] <= '0;
+      end else begin
         branch_q[b] <= root_bcast;
       end
-      for (int g = 0; g < NumGroups; g++) begin
-        leaf_q[g] <= branch_q[g/(NumGroups/NumBranches)];
+    end
+  end
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_leaf
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        leaf_q[g] <= '0;
+      end else begin
+        leaf_q[g] <= branch_q[g/LeavesPerBranch];
       end
-      tag_branch_q <= root_q.tag;
-      tag_leaf_q   <= tag_branch_q;
+    end
+  end
+
+  // Local copy for the drain schedule, as late as the leaves
+  bcast_t head_q[TreeLatency];
+  olt_acq_tag_t tag_q[TreeLatency];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '{default: '0};
+      tag_q  <= '{default: '0};
+    end else begin
+      head_q[0] <= root_bcast;
+      tag_q[0]  <= root_q.tag;
+      for (int k = 1; k < TreeLatency; k++) begin
+        head_q[k] <= head_q[k-1];
+        tag_q[k]  <= tag_q[k-1];
+      end
     end
   end
 
   // Drain schedule
-  logic drain_busy_q;
-  logic [DrainIndexWidth:0] drain_count_q;
-  olt_acq_tag_t drain_tag_q;
-  logic [MagLatency-1:0] ring_delay_q;
   logic drain_start;
-  logic hold_ctl;
-  logic ring_ctl;
+  logic hold_busy_q;
+  logic [DrainIndexWidth-1:0] drain_count_q;
+  olt_acq_tag_t drain_tag_q;
+  logic drain_active;
 
-  assign drain_start = leaf_q[0].valid && leaf_q[0].last;
-  assign hold_ctl = drain_busy_q && (drain_count_q < (DrainIndexWidth + 1)'(DrainLength));
-  assign ring_ctl = ring_delay_q[MagLatency-1];
+  assign drain_start = head_q[TreeLatency-1].valid && head_q[TreeLatency-1].last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drain_busy_q  <= 1'b0;
+      hold_busy_q   <= 1'b0;
       drain_count_q <= '0;
       drain_tag_q   <= '0;
-      ring_delay_q  <= '0;
-    end else begin
-      ring_delay_q <= {ring_delay_q[MagLatency-2:0], hold_ctl};
-      if (drain_start) begin
-        drain_busy_q  <= 1'b1;
-        drain_count_q <= '0;
-        drain_tag_q   <= tag_leaf_q;
-      end else if (drain_busy_q) begin
-        drain_count_q <= drain_count_q + 1'b1;
-        if (drain_count_q == (DrainIndexWidth + 1)'(DrainLength + MagLatency + 4)) begin
-          drain_busy_q <= 1'b0;
-        end
+    end else if (drain_start) begin
+      hold_busy_q   <= 1'b1;
+      drain_count_q <= '0;
+      drain_tag_q   <= tag_q[TreeLatency-1];
+    end else if (hold_busy_q) begin
+      drain_count_q <= drain_count_q + 1'b1;
+      if (drain_count_q == DrainIndexWidth'(DrainLength - 1)) begin
+        hold_busy_q <= 1'b0;
       end
     end
   end
 
-  // Drain control tree, matched by local delays for the heads
-  drain_ctl_t [NumBranches-1:0] ctl_branch_q;
-  drain_ctl_t ctl_leaf_q[NumGroups];
-  drain_ctl_t ctl_local1_q;
-  drain_ctl_t ctl_local2_q;
+  // Hold shift tree, with a local copy delayed alike for the chain heads
+  logic ctl_branch_q[NumBranches];
+  logic ctl_leaf_q[NumGroups];
+  logic [TreeLatency-1:0] ctl_head_q;
+  logic head_shift;
+
+  for (genvar b = 0; b < NumBranches; b++) begin : g_ctl_branch
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctl_branch_q[b] <= 1'b0;
+      end else begin
+        ctl_branch_q[b] <= hold_busy_q;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_ctl_leaf
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctl_leaf_q[g] <= 1'b0;
+      end else begin
+        ctl_leaf_q[g] <= ctl_branch_q[g/LeavesPerBranch];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl_branch_q <= '0;
-      ctl_leaf_q   <= '{default: '0};
-      ctl_local1_q <= '0;
-      ctl_local2_q <= '0;
+      ctl_head_q <= '0;
     end else begin
-      for (int b = 0; b < NumBranches; b++) begin
-        ctl_branch_q[b] <= '{hold_shift: hold_ctl, ring_shift: ring_ctl};
-      end
-      for (int g = 0; g < NumGroups; g++) begin
-        ctl_leaf_q[g] <= ctl_branch_q[g/(NumGroups/NumBranches)];
-      end
-      ctl_local1_q <= '{hold_shift: hold_ctl, ring_shift: ring_ctl};
-      ctl_local2_q <= ctl_local1_q;
+      ctl_head_q <= {ctl_head_q[TreeLatency-2:0], hold_busy_q};
     end
   end
+
+  assign head_shift = ctl_head_q[TreeLatency-1];
 
   // Cells, kept as arrays so each step is one loop over the 1,024 phases
   logic rep_q[NumCells];
@@ -132,8 +163,6 @@ module olt_acq_array
   logic signed [CohWidth-1:0] acc_q_q[NumCells];
   logic signed [CohWidth-1:0] hold_i_q[NumCells];
   logic signed [CohWidth-1:0] hold_q_q[NumCells];
-  logic [NcohWidth-1:0] ncoh_q[NumCells];
-  logic [NumDrains-1:0][NcohWidth-1:0] ring_new;
 
   function automatic logic signed [CohWidth-1:0] signed_sample(
       input logic negate, input logic signed [WipeWidth-1:0] value);
@@ -152,7 +181,7 @@ module olt_acq_array
     end
   end
 
-  // Accumulate and hand over at the period end
+  // Accumulate, hand over at the period end and shift the holding chains
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCells; c++) begin
       if (leaf_q[c/GroupSize].clear) begin
@@ -169,67 +198,107 @@ module olt_acq_array
           acc_q_q[c] <= acc_q_q[c] + signed_sample(rep_q[c], leaf_q[c/GroupSize].zq);
         end
       end
-      if (ctl_leaf_q[c/GroupSize].hold_shift && !(leaf_q[c/GroupSize].valid &&
-                                                  leaf_q[c/GroupSize].last)) begin
+      if (ctl_leaf_q[c/GroupSize] && !(leaf_q[c/GroupSize].valid && leaf_q[c/GroupSize].last)) begin
         hold_i_q[c] <= ((c % DrainLength) == DrainLength - 1) ? '0 : hold_i_q[(c+1)%NumCells];
         hold_q_q[c] <= ((c % DrainLength) == DrainLength - 1) ? '0 : hold_q_q[(c+1)%NumCells];
       end
     end
   end
 
-  // Rotate the non-coherent ring
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < NumCells; c++) begin
-      if (ctl_leaf_q[c/GroupSize].ring_shift) begin
-        ncoh_q[c] <= ((c % DrainLength) == DrainLength - 1) ? ring_new[c/DrainLength] :
-            ncoh_q[(c+1)%NumCells];
+  // Non-coherent sum addresses: read two cycles after a head leaves, ahead of its magnitude
+  logic [MagLatency-1:0] mag_delay_q;
+  logic [DrainIndexWidth-1:0] read_index_q;
+  logic [DrainIndexWidth-1:0] out_index_q;
+  logic read_en;
+  logic mag_done;
+
+  assign read_en  = mag_delay_q[MagLatency-2] && !drain_tag_q.first;
+  assign mag_done = mag_delay_q[MagLatency-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mag_delay_q  <= '0;
+      read_index_q <= '0;
+    end else begin
+      mag_delay_q <= {mag_delay_q[MagLatency-2:0], head_shift};
+      if (drain_start) begin
+        read_index_q <= '0;
+      end else if (mag_delay_q[MagLatency-2]) begin
+        read_index_q <= read_index_q + 1'b1;
       end
     end
   end
 
-  // Magnitude pipelines and ring adders
+  // Drain pipelines, each with its own bank of non-coherent sums
   logic [NumDrains-1:0] mag_valid;
   logic [NumDrains-1:0][MagWidth-1:0] mag;
-  logic [DrainIndexWidth-1:0] out_index_q;
+  logic [NumDrains-1:0][NcohWidth-1:0] ncoh_old;
+  logic [NumDrains-1:0][NcohWidth-1:0] ncoh_new;
   olt_acq_drain_t drain_q;
 
   for (genvar s = 0; s < NumDrains; s++) begin : g_drain
     olt_acq_mag u_mag (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(ctl_local2_q.hold_shift),
+        .valid_i(head_shift),
         .i_i    (hold_i_q[s*DrainLength]),
         .q_i    (hold_q_q[s*DrainLength]),
         .valid_o(mag_valid[s]),
         .mag_o  (mag[s])
     );
 
-    assign ring_new[s] = (drain_tag_q.first ? '0 : ncoh_q[s*DrainLength]) + NcohWidth'(mag[s]);
+    olt_ram_1r1w #(
+        .Width(NcohWidth),
+        .Depth(DrainLength),
+        .Macro(1'b1)
+    ) u_ncoh (
+        .clk_i  (clk_i),
+        .we_i   (drain_q.valid),
+        .waddr_i(drain_q.index),
+        .wdata_i(drain_q.value[s]),
+        .re_i   (read_en),
+        .raddr_i(read_index_q),
+        .rdata_o(ncoh_old[s])
+    );
+
+    assign ncoh_new[s] = (drain_tag_q.first ? '0 : ncoh_old[s]) + NcohWidth'(mag[s]);
   end
 
+  // Drain output, also the write-back of the sums
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_index_q <= '0;
       drain_q <= '0;
     end else begin
-      drain_q.valid <= ctl_local2_q.ring_shift;
+      drain_q.valid <= mag_done;
       drain_q.index <= out_index_q;
-      drain_q.value <= ring_new;
+      drain_q.value <= ncoh_new;
       drain_q.tag   <= drain_tag_q;
       if (drain_start) begin
         out_index_q <= '0;
-      end else if (ctl_local2_q.ring_shift) begin
+      end else if (mag_done) begin
         out_index_q <= out_index_q + 1'b1;
       end
     end
   end
 
   assign drain_o = drain_q;
-  assign idle_o = !drain_busy_q && !root_q.valid && !root_q.shift && !leaf_q[0].valid &&
-      !branch_q[0].valid && !drain_q.valid;
 
+  // Activity of the tree and the drain
+  assign drain_active = hold_busy_q || (ctl_head_q != '0) || (mag_delay_q != '0) || drain_q.valid;
 
-  `OLT_ASSERT_NEVER(drain_overrun_a, drain_start && drain_busy_q, clk_i, rst_ni)
-  `OLT_ASSERT(ring_matches_mag_a, mag_valid == {NumDrains{ctl_local2_q.ring_shift}}, clk_i, rst_ni)
+  always_comb begin
+    idle_o = !drain_active && !root_q.valid && !root_q.shift && !root_q.clear;
+    for (int k = 0; k < TreeLatency; k++) begin
+      if (head_q[k].valid || head_q[k].shift || head_q[k].clear) begin
+        idle_o = 1'b0;
+      end
+    end
+  end
+
+  `OLT_ASSERT_NEVER(drain_overrun_a, drain_start && drain_active, clk_i, rst_ni)
+  `OLT_ASSERT(heads_match_mag_a, mag_valid == {NumDrains{mag_done}}, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(ncoh_read_meets_write_a,
+                    read_en && drain_q.valid && (read_index_q == drain_q.index), clk_i, rst_ni)
 
 endmodule

@@ -25,7 +25,6 @@ module olt_acq_ctrl
     input  logic [     FracWidth-1:0] cap_frac_i,
     output logic                      rd_en_o,
     output logic [ SnapAddrWidth-1:0] rd_addr_o,
-    input  logic [              31:0] rd_data_i,
 
     // Replica generator
     output logic                     rep_start_o,
@@ -34,9 +33,11 @@ module olt_acq_ctrl
     input  logic                     rep_bit_i,
     output logic                     rep_ready_o,
 
-    // Cell array
-    output olt_acq_item_t item_o,
-    input  logic          array_idle_i,
+    // Replay path and cell array
+    output olt_acq_issue_t issue_o,
+    output logic           array_run_o,
+    input  logic           replay_idle_i,
+    input  logic           array_idle_i,
 
     // Peak logic
     output olt_acq_peak_cmd_e                     peak_cmd_o,
@@ -74,7 +75,6 @@ module olt_acq_ctrl
     CtlRefuse
   } ctl_state_e;
 
-  localparam int unsigned DrainSettle = 8;
   localparam int unsigned CaptureWidth = 6;
   localparam logic [SnapIndexWidth:0] SnapTotal = (SnapIndexWidth + 1)'(SnapSamples);
 
@@ -148,98 +148,35 @@ module olt_acq_ctrl
   assign rd_en_o = issue_data && (sample_q[1:0] == 2'd0);
   assign rd_addr_o = sample_q[SnapIndexWidth-1:2];
 
-  // Stage A: sample issued
-  logic a_valid_q;
-  logic a_shift_q;
-  logic a_clear_q;
-  logic a_last_q;
-  logic a_rep_q;
-  logic [1:0] a_select_q;
-  logic [2:0] a_phase_q;
-  olt_acq_tag_t a_tag_q;
+  // Issue towards the replay wipe-off
   logic issue_clear;
 
   assign issue_clear = (state_q == CtlRunStart);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      a_shift_q <= 1'b0;
-      a_clear_q <= 1'b0;
-      a_last_q <= 1'b0;
-      a_rep_q <= 1'b0;
-      a_select_q <= '0;
-      a_phase_q <= '0;
-      a_tag_q <= '0;
-    end else begin
-      a_valid_q <= issue_data;
-      a_shift_q <= issue_shift;
-      a_clear_q <= issue_clear;
-      a_last_q <= issue_data && period_end;
-      a_rep_q <= rep_bit_i;
-      a_select_q <= sample_q[1:0];
-      a_phase_q <= theta_q[PhaseWidth-1-:3];
-      a_tag_q <= '{
-          pass: pass_q,
-          bin: bin_q,
-          freq: freq_q,
-          first: (period_q == '0),
-          final_period: dwell_end,
-          refine: refine_q,
-          cap_count: dwell_count_q,
-          cap_frac: dwell_frac_q
-      };
-    end
+  always_comb begin
+    issue_o.valid = issue_data;
+    issue_o.shift = issue_shift;
+    issue_o.clear = issue_clear;
+    issue_o.last = issue_data && period_end;
+    issue_o.rep = rep_bit_i;
+    issue_o.select = sample_q[1:0];
+    issue_o.phase = theta_q[PhaseWidth-1-:3];
+    issue_o.tag = '{
+        pass: pass_q,
+        bin: bin_q,
+        freq: freq_q,
+        first: (period_q == '0),
+        final_period: dwell_end,
+        refine: refine_q,
+        cap_count: dwell_count_q,
+        cap_frac: dwell_frac_q
+    };
   end
 
-  // Stage B: wipe-off
-  function automatic logic signed [2:0] table_cos(input logic [2:0] p);
-    case (p)
-      3'd0, 3'd7: return 3'sd2;
-      3'd1, 3'd6: return 3'sd1;
-      3'd2, 3'd5: return -3'sd1;
-      default: return -3'sd2;
-    endcase
-  endfunction
-
-  function automatic logic signed [2:0] table_sin(input logic [2:0] p);
-    case (p)
-      3'd1, 3'd2: return 3'sd2;
-      3'd0, 3'd3: return 3'sd1;
-      3'd4, 3'd7: return -3'sd1;
-      default: return -3'sd2;
-    endcase
-  endfunction
-
-  logic [7:0] b_byte;
-  logic signed [SampleWidth-1:0] b_i;
-  logic signed [SampleWidth-1:0] b_q;
-  logic signed [2:0] b_cos;
-  logic signed [2:0] b_sin;
-  olt_acq_item_t item_q;
-
-  assign b_byte = rd_data_i[8*a_select_q+:8];
-  assign b_i = b_byte[3:0];
-  assign b_q = b_byte[7:4];
-  assign b_cos = table_cos(a_phase_q);
-  assign b_sin = table_sin(a_phase_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      item_q <= '0;
-    end else begin
-      item_q.valid <= a_valid_q;
-      item_q.shift <= a_shift_q;
-      item_q.clear <= a_clear_q;
-      item_q.last <= a_last_q;
-      item_q.rep <= a_rep_q;
-      item_q.zi <= WipeWidth'(b_i * b_cos) + WipeWidth'(b_q * b_sin);
-      item_q.zq <= WipeWidth'(b_q * b_cos) - WipeWidth'(b_i * b_sin);
-      item_q.tag <= a_tag_q;
-    end
-  end
-
-  assign item_o = item_q;
+  // Clock of the replay path and cell array
+  assign array_run_o = (state_q == CtlRunStart) || (state_q == CtlPassSetup) ||
+      (state_q == CtlPassMod) || (state_q == CtlPreload) || (state_q == CtlRate) ||
+      (state_q == CtlReplay) || (state_q == CtlDrainWait);
 
   // Sequencer
   logic peak_cmd_valid;
@@ -464,7 +401,6 @@ module olt_acq_ctrl
               freq_index_q <= '0;
               state_q <= CtlPassSetup;
             end else begin
-              wait_q  <= '0;
               state_q <= CtlDrainWait;
             end
           end
@@ -472,15 +408,9 @@ module olt_acq_ctrl
 
         // Let the last drain reach the peak logic
         CtlDrainWait: begin
-          if (array_idle_i && !a_valid_q && !item_q.valid) begin
-            wait_q <= wait_q + 1'b1;
-            if (wait_q == 4'(DrainSettle)) begin
-              wait_q <= '0;
-              peak_cmd_q <= refine_q ? PeakRefineEnd : PeakGridEnd;
-              state_q <= refine_q ? CtlRefineEnd : CtlGridEnd;
-            end
-          end else begin
-            wait_q <= '0;
+          if (array_idle_i && replay_idle_i) begin
+            peak_cmd_q <= refine_q ? PeakRefineEnd : PeakGridEnd;
+            state_q <= refine_q ? CtlRefineEnd : CtlGridEnd;
           end
         end
 
@@ -545,6 +475,9 @@ module olt_acq_ctrl
 
   assign unused_inputs = ^{cfg_i, win_phase_i[9:0]};
 
+  `OLT_ASSERT_NEVER(issue_while_stopped_a,
+                    (issue_o.valid || issue_o.shift || issue_o.clear) && !array_run_o, clk_i,
+                    rst_ni)
   `OLT_ASSERT_NEVER(start_while_busy_a, start_i && (state_q != CtlIdle), clk_i, rst_ni)
   `OLT_ASSERT_NEVER(peak_cmd_while_waiting_a, peak_cmd_valid && peak_ack_i, clk_i, rst_ni)
   `OLT_ASSERT(snapshot_read_in_range_a,

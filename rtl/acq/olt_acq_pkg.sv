@@ -12,6 +12,7 @@ package olt_acq_pkg;
   localparam int unsigned GroupSize = 16;
   localparam int unsigned NumGroups = NumCells / GroupSize;
   localparam int unsigned NumBranches = 8;
+  localparam int unsigned TreeLatency = 2;
 
   // Snapshot
   localparam int unsigned SnapSamples = 20480;
@@ -145,6 +146,18 @@ package olt_acq_pkg;
     logic [CountWidth-1:0] cap_count;
     logic [FracWidth-1:0] cap_frac;
   } olt_acq_tag_t;
+
+  // Replay issue towards the wipe-off stage
+  typedef struct packed {
+    logic valid;
+    logic shift;
+    logic clear;
+    logic last;
+    logic rep;
+    logic [1:0] select;
+    logic [2:0] phase;
+    olt_acq_tag_t tag;
+  } olt_acq_issue_t;
 
   // Replayed sample on its way to the cells
   typedef struct packed {

@@ -58,6 +58,26 @@ module olt_acqbuf
   logic take;
   logic unused_epoch;
 
+  // Register the configuration near its users
+  logic signed [RateWidth-1:0] prewipe_rate_q;
+  logic [ShiftWidth-1:0] shift_q;
+  logic [HalfChipWidth:0] two_l_q;
+  logic [SnapIndexWidth-1:0] cap_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prewipe_rate_q <= '0;
+      shift_q <= '0;
+      two_l_q <= '0;
+      cap_last_q <= '0;
+    end else begin
+      prewipe_rate_q <= prewipe_rate_i;
+      shift_q <= shift_i;
+      two_l_q <= {1'b0, code_len_i, 1'b0};
+      cap_last_q <= cap_len_i - SnapIndexWidth'(1);
+    end
+  end
+
   assign take = frame_i.valid && (slot_i == '0);
 
   // Live sample count
@@ -99,7 +119,7 @@ module olt_acqbuf
     end else begin
       s1_valid_q <= take;
       if (take) begin
-        theta_q <= theta_q + prewipe_rate_i;
+        theta_q <= theta_q + prewipe_rate_q;
       end
     end
   end
@@ -125,21 +145,52 @@ module olt_acqbuf
   logic [1:0] carries;
   logic signed [ResampleSumWidth-1:0] sum_i;
   logic signed [ResampleSumWidth-1:0] sum_q;
-  logic [HalfChipWidth:0] index_next;
-  logic [HalfChipWidth:0] two_l;
+  logic [HalfChipWidth-1:0] index_next;
+  logic [HalfChipWidth:0] index_one;
+  logic [HalfChipWidth:0] index_two;
 
-  assign two_l = {1'b0, code_len_i, 1'b0};
-  assign advance = {2'b00, phi_q} + {2'b00, resample_rate_i} +
-      {2'b00, step_pending_q, {(FracWidth - 1) {1'b0}}};
-  assign carries = advance[FracWidth+1:FracWidth];
-  assign sum_i = (fresh_q ? '0 : acc_i_q) + ResampleSumWidth'(s1_yi_q);
-  assign sum_q = (fresh_q ? '0 : acc_q_q) + ResampleSumWidth'(s1_yq_q);
+  // Fold the pending half-chip step into the rate a cycle ahead, so that the phase takes a
+  // two-input add
+  logic step_pending_d;
+  logic [FracWidth:0] addend_q;
 
   always_comb begin
-    index_next = {1'b0, index_q} + (HalfChipWidth + 1)'(carries);
-    if (index_next >= two_l) begin
-      index_next = index_next - two_l;
+    step_pending_d = step_pending_q;
+    if (step_req_i) begin
+      step_pending_d = 1'b1;
     end
+    if (s1_valid_q && step_pending_q) begin
+      step_pending_d = 1'b0;
+    end
+    if (clear_i) begin
+      step_pending_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addend_q <= '0;
+    end else begin
+      addend_q <= {1'b0, resample_rate_i} + {1'b0, step_pending_d, {(FracWidth - 1) {1'b0}}};
+    end
+  end
+
+  assign advance = {2'b00, phi_q} + {1'b0, addend_q};
+  assign carries = advance[FracWidth+1:FracWidth];
+  assign sum_i   = (fresh_q ? '0 : acc_i_q) + ResampleSumWidth'(s1_yi_q);
+  assign sum_q   = (fresh_q ? '0 : acc_q_q) + ResampleSumWidth'(s1_yq_q);
+
+  // Wrap both possible steps beside the phase add, then pick one by the carries
+  always_comb begin
+    index_one = {1'b0, index_q} + (HalfChipWidth + 1)'(1);
+    if (index_one >= two_l_q) begin
+      index_one = index_one - two_l_q;
+    end
+    index_two = {1'b0, index_q} + (HalfChipWidth + 1)'(2);
+    if (index_two >= two_l_q) begin
+      index_two = index_two - two_l_q;
+    end
+    index_next = carries[1] ? index_two[HalfChipWidth-1:0] : index_one[HalfChipWidth-1:0];
   end
 
   logic out_valid_q;
@@ -164,17 +215,12 @@ module olt_acqbuf
       out_valid_q <= 1'b0;
     end else begin
       out_valid_q <= 1'b0;
-      if (step_req_i) begin
-        step_pending_q <= 1'b1;
-      end
+      step_pending_q <= step_pending_d;
       if (s1_valid_q) begin
         phi_q <= advance[FracWidth-1:0];
-        if (step_pending_q) begin
-          step_pending_q <= 1'b0;
-        end
         if (carries != '0) begin
           out_valid_q <= 1'b1;
-          index_q <= index_next[HalfChipWidth-1:0];
+          index_q <= index_next;
           fresh_q <= 1'b1;
         end else begin
           fresh_q <= 1'b0;
@@ -191,13 +237,13 @@ module olt_acqbuf
         first_count_q <= s1_count_q;
         first_frac_q  <= phi_q;
       end
-      if (carries != '0) begin
-        out_index_q <= index_q;
-        out_i_q <= sum_i;
-        out_q_q <= sum_q;
-        out_count_q <= fresh_q ? s1_count_q : first_count_q;
-        out_frac_q <= fresh_q ? phi_q : first_frac_q;
-      end
+
+      // Load every sample, because the requantizer reads these only after a carry
+      out_index_q <= index_q;
+      out_i_q <= sum_i;
+      out_q_q <= sum_q;
+      out_count_q <= fresh_q ? s1_count_q : first_count_q;
+      out_frac_q <= fresh_q ? phi_q : first_frac_q;
     end
   end
 
@@ -218,11 +264,36 @@ module olt_acqbuf
     return rounded[SampleWidth-1:0];
   endfunction
 
+  // Requantize in a stage of its own
   logic signed [SampleWidth-1:0] new_i;
   logic signed [SampleWidth-1:0] new_q;
+  logic quant_valid_q;
+  logic quant_first_q;
+  logic [7:0] quant_sample_q;
+  logic [CountWidth-1:0] quant_count_q;
+  logic [FracWidth-1:0] quant_frac_q;
 
-  assign new_i = requantize(out_i_q, shift_i);
-  assign new_q = requantize(out_q_q, shift_i);
+  assign new_i = requantize(out_i_q, shift_q);
+  assign new_q = requantize(out_q_q, shift_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quant_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      quant_valid_q <= 1'b0;
+    end else begin
+      quant_valid_q <= out_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid_q) begin
+      quant_first_q  <= (out_index_q == '0);
+      quant_sample_q <= {new_q, new_i};
+      quant_count_q  <= out_count_q;
+      quant_frac_q   <= out_frac_q;
+    end
+  end
 
   // Capture into the snapshot
   logic armed_q;
@@ -234,26 +305,28 @@ module olt_acqbuf
   logic [FracWidth-1:0] cap_frac_q;
   logic starting;
   logic writing;
+  logic write_last;
   logic [SnapIndexWidth-1:0] write_index;
   logic [31:0] write_word;
-  logic write_en;
+  logic write_request;
+  logic write_en_q;
+  logic [31:0] write_word_q;
 
-  assign starting = out_valid_q && armed_q && (out_index_q == '0);
-  assign writing = out_valid_q && (active_q || starting);
+  assign starting = quant_valid_q && armed_q && quant_first_q;
+  assign writing = quant_valid_q && (active_q || starting);
   assign write_index = starting ? '0 : cap_index_q;
+  assign write_last = (write_index == cap_last_q);
+  assign write_request = writing && ((write_index[1:0] == 2'd3) || write_last);
 
   always_comb begin
     write_word = {8'd0, word_q};
     case (write_index[1:0])
-      2'd0: write_word[7:0] = {new_q, new_i};
-      2'd1: write_word[15:8] = {new_q, new_i};
-      2'd2: write_word[23:16] = {new_q, new_i};
-      default: write_word[31:24] = {new_q, new_i};
+      2'd0: write_word[7:0] = quant_sample_q;
+      2'd1: write_word[15:8] = quant_sample_q;
+      2'd2: write_word[23:16] = quant_sample_q;
+      default: write_word[31:24] = quant_sample_q;
     endcase
   end
-
-  assign write_en = writing &&
-      ((write_index[1:0] == 2'd3) || (write_index == cap_len_i - SnapIndexWidth'(1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,25 +336,28 @@ module olt_acqbuf
       cap_done_q <= 1'b0;
       cap_count_q <= '0;
       cap_frac_q <= '0;
+      write_en_q <= 1'b0;
     end else if (clear_i) begin
       armed_q <= 1'b0;
       active_q <= 1'b0;
       cap_index_q <= '0;
       cap_done_q <= 1'b0;
+      write_en_q <= 1'b0;
     end else begin
       cap_done_q <= 1'b0;
+      write_en_q <= write_request;
       if (cap_req_i) begin
         armed_q <= 1'b1;
       end
       if (starting) begin
         armed_q <= 1'b0;
         active_q <= 1'b1;
-        cap_count_q <= out_count_q;
-        cap_frac_q <= out_frac_q;
+        cap_count_q <= quant_count_q;
+        cap_frac_q <= quant_frac_q;
       end
       if (writing) begin
         cap_index_q <= write_index + SnapIndexWidth'(1);
-        if (write_index == cap_len_i - SnapIndexWidth'(1)) begin
+        if (write_last) begin
           active_q   <= 1'b0;
           cap_done_q <= 1'b1;
         end
@@ -292,6 +368,7 @@ module olt_acqbuf
   always_ff @(posedge clk_i) begin
     if (writing) begin
       word_q <= (write_index[1:0] == 2'd3) ? '0 : write_word[23:0];
+      write_word_q <= write_word;
     end
   end
 
@@ -302,11 +379,39 @@ module olt_acqbuf
   // Snapshot banks
   logic [SnapAddrWidth-1:0] ram_addr;
   logic [SnapBankWidth-1:0] ram_bank;
-  logic [SnapBankWidth-1:0] read_bank_q;
+  logic [SnapBanks-1:0] ram_en_q;
+  logic [SnapBanks-1:0][SnapRowWidth-1:0] ram_row_q;
+  logic read_en_q;
+  logic [SnapBanks-1:0] read_select_q;
   logic [SnapBanks-1:0][31:0] bank_data;
+  logic [31:0] read_data;
+  logic [31:0] read_data_q;
 
-  assign ram_addr = write_en ? write_index[SnapIndexWidth-1:2] : rd_addr_i;
+  // Register the bank enables and a copy of the row per bank, because one driver cannot reach
+  // the address pins of all 20 macros in the cycle. A word is written the cycle after it is built,
+  // and the done pulse rises with that write, so the first replay read comes a cycle later.
+  assign ram_addr = write_request ? write_index[SnapIndexWidth-1:2] : rd_addr_i;
   assign ram_bank = ram_addr[SnapAddrWidth-1:SnapRowWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_en_q  <= '0;
+      read_en_q <= 1'b0;
+    end else begin
+      read_en_q <= rd_en_i;
+      for (int b = 0; b < SnapBanks; b++) begin
+        ram_en_q[b] <= ((write_request && !clear_i) || rd_en_i) && (ram_bank == SnapBankWidth'(b));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < SnapBanks; b++) begin
+      if ((write_request || rd_en_i) && (ram_bank == SnapBankWidth'(b))) begin
+        ram_row_q[b] <= ram_addr[SnapRowWidth-1:0];
+      end
+    end
+  end
 
   for (genvar b = 0; b < SnapBanks; b++) begin : g_bank
     olt_ram_1p #(
@@ -314,27 +419,42 @@ module olt_acqbuf
         .Depth(SnapBankDepth)
     ) u_ram (
         .clk_i  (clk_i),
-        .en_i   ((write_en || rd_en_i) && (ram_bank == SnapBankWidth'(b))),
-        .we_i   (write_en),
-        .addr_i (ram_addr[SnapRowWidth-1:0]),
-        .wdata_i(write_word),
+        .en_i   (ram_en_q[b]),
+        .we_i   (write_en_q),
+        .addr_i (ram_row_q[b]),
+        .wdata_i(write_word_q),
         .rdata_o(bank_data[b])
     );
   end
 
+  // Keep the read bank one-hot so that each select flop drives one bank's gates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_bank_q <= '0;
-    end else if (rd_en_i) begin
-      read_bank_q <= ram_bank;
+      read_select_q <= '0;
+    end else if (read_en_q) begin
+      read_select_q <= ram_en_q;
     end
   end
 
-  assign rd_data_o = bank_data[read_bank_q];
+  // Select the read bank by an AND-OR tree and register the word
+  always_comb begin
+    read_data = '0;
+    for (int b = 0; b < SnapBanks; b++) begin
+      read_data = read_data | (bank_data[b] & {32{read_select_q[b]}});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_data_q <= read_data;
+  end
+
+  assign rd_data_o = read_data_q;
 
   assign unused_epoch = frame_i.epoch;
 
-  `OLT_ASSERT_NEVER(write_read_clash_a, write_en && rd_en_i, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(write_read_clash_a, write_en_q && read_en_q, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(bank_enable_multiple_a, !$onehot0(ram_en_q), clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(read_select_multiple_a, !$onehot0(read_select_q), clk_i, rst_ni)
   `OLT_ASSERT(read_in_range_a, !rd_en_i || (int'(rd_addr_i) < SnapWords), clk_i, rst_ni)
   `OLT_ASSERT(capture_in_range_a, !writing || (int'(write_index) < SnapSamples), clk_i, rst_ni)
 

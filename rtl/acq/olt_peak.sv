@@ -46,10 +46,22 @@ module olt_peak
     PkHandoff
   } pk_state_e;
 
+  localparam int unsigned MergeEnd = 4 * NumPeaks + 2;
+
   logic [HalfChipWidth:0] two_l;
+  logic [CountProductWidth-1:0] cell_count;
   logic unused_fields;
 
-  assign two_l = {1'b0, cfg_i.code_len, 1'b0};
+  // Register the code length and the cell count near their users
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      two_l <= '0;
+      cell_count <= '0;
+    end else begin
+      two_l <= {1'b0, cfg_i.code_len, 1'b0};
+      cell_count <= CountProductWidth'(two_l) * CountProductWidth'(cfg_i.num_bins);
+    end
+  end
 
   // Candidates of a final drain
   olt_acq_drain_t drain_q;
@@ -80,6 +92,10 @@ module olt_peak
   olt_acq_peak_t [NumPeaks-1:0] merge_list;
   logic merge_valid;
   olt_acq_peak_t merge_cand;
+  logic merge_valid_q;
+  olt_acq_peak_t merge_cand_q;
+  logic [NumDrains-1:0] lane_busy;
+  logic merge_busy;
 
   for (genvar s = 0; s < NumDrains; s++) begin : g_lane
     olt_peak_lane u_lane (
@@ -90,6 +106,7 @@ module olt_peak
         .excl_i (cfg_i.excl),
         .valid_i(cand_valid[s] && !drain_q.tag.refine),
         .cand_i (cand[s]),
+        .busy_o (lane_busy[s]),
         .list_o (lane_list[s])
     );
   end
@@ -100,43 +117,46 @@ module olt_peak
       .clear_i(lists_clear),
       .two_l_i(two_l),
       .excl_i (cfg_i.excl),
-      .valid_i(merge_valid),
-      .cand_i (merge_cand),
+      .valid_i(merge_valid_q),
+      .cand_i (merge_cand_q),
+      .busy_o (merge_busy),
       .list_o (merge_list)
   );
 
-  // Sum of the grid for the noise floor, carry kept a cycle behind
+  // Sum of the grid for the noise floor, one add per stage and the carry kept a cycle behind
+  logic [NumDrains-1:0][NcohWidth-1:0] term_q;
+  logic [1:0][NcohWidth:0] pair_sum_q;
   logic [NcohWidth+1:0] tree_q;
-  logic [NcohWidth+1:0] tree_next;
   logic [31:0] sum_lo_q;
   logic [SumWidth-33:0] sum_hi_q;
   logic carry_q;
   logic [32:0] sum_lo_next;
 
-  always_comb begin
-    tree_next = '0;
-    for (int s = 0; s < NumDrains; s++) begin
-      if (cand_valid[s] && !drain_q.tag.refine) begin
-        tree_next = tree_next + (NcohWidth + 2)'(cand[s].mag);
-      end
-    end
-  end
-
   assign sum_lo_next = {1'b0, sum_lo_q} + 33'(tree_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tree_q   <= '0;
+      term_q <= '0;
+      pair_sum_q <= '0;
+      tree_q <= '0;
       sum_lo_q <= '0;
       sum_hi_q <= '0;
-      carry_q  <= 1'b0;
+      carry_q <= 1'b0;
     end else if (lists_clear) begin
-      tree_q   <= '0;
+      term_q <= '0;
+      pair_sum_q <= '0;
+      tree_q <= '0;
       sum_lo_q <= '0;
       sum_hi_q <= '0;
-      carry_q  <= 1'b0;
+      carry_q <= 1'b0;
     end else begin
-      tree_q   <= tree_next;
+      for (int s = 0; s < NumDrains; s++) begin
+        term_q[s] <= (cand_valid[s] && !drain_q.tag.refine) ? cand[s].mag : '0;
+      end
+      for (int k = 0; k < 2; k++) begin
+        pair_sum_q[k] <= (NcohWidth + 1)'(term_q[2*k]) + (NcohWidth + 1)'(term_q[2*k+1]);
+      end
+      tree_q   <= (NcohWidth + 2)'(pair_sum_q[0]) + (NcohWidth + 2)'(pair_sum_q[1]);
       sum_lo_q <= sum_lo_next[31:0];
       carry_q  <= sum_lo_next[32];
       sum_hi_q <= sum_hi_q + (SumWidth - 32)'(carry_q);
@@ -208,14 +228,11 @@ module olt_peak
   logic div_done;
   logic [RecipShift:0] recip_quotient;
   logic [CountProductWidth-1:0] div_remainder;
-  logic [CountProductWidth-1:0] cell_count;
   logic mul_start;
   logic mul_done;
   logic [SumWidth-1:0] mul_a;
   logic [31:0] mul_b;
   logic [SumWidth+31:0] mul_product;
-
-  assign cell_count = CountProductWidth'(two_l) * CountProductWidth'(cfg_i.num_bins);
 
   olt_acq_div #(
       .NWidth(RecipShift + 1),
@@ -281,14 +298,31 @@ module olt_peak
 
   assign sum_total = {sum_hi_q, sum_lo_q};
   assign merge_cand = lane_list[merge_index_q[3:2]][merge_index_q[1:0]];
-  assign merge_valid = (state_q == PkMerge) && !merge_index_q[4] && merge_cand.valid;
+  assign merge_valid = (state_q == PkMerge) && !merge_index_q[4] && !(|lane_busy) &&
+      !drain_q.valid && merge_cand.valid;
+
+  // Register the merge candidate, because the 16-way select and the list compare do not fit
+  // one cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_valid_q <= 1'b0;
+    end else if (lists_clear) begin
+      merge_valid_q <= 1'b0;
+    end else begin
+      merge_valid_q <= merge_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    merge_cand_q <= merge_cand;
+  end
   assign floor_shifted = mul_product >> RecipShift;
   assign floor_value = (floor_shifted[SumWidth+31:32] != '0) ? '1 : floor_shifted[31:0];
   assign thresh_product = mul_product[ThreshWidth+31:0];
   assign mag_scaled = {result_q.peak[0].mag, 4'd0};
 
   assign lists_clear = clear_i || (cmd_i == PeakRunStart);
-  assign div_start = (state_q == PkMerge) && merge_index_q[4];
+  assign div_start = (state_q == PkMerge) && (merge_index_q == 5'(MergeEnd));
   assign mul_start = ((state_q == PkRecip) && div_done) || ((state_q == PkIdle) &&
       (cmd_i == PeakRefineEnd));
   assign mul_a = (state_q == PkRecip) ? sum_total : SumWidth'(cfg_i.thresh);
@@ -369,14 +403,14 @@ module olt_peak
           endcase
         end
 
-        // Merge the four stream lists
+        // Merge the four stream lists once the last grid candidates are in them
         PkMerge: begin
-          if (merge_index_q[4]) begin
+          if (merge_index_q == 5'(MergeEnd)) begin
             result_q.peak <= merge_list;
             result_q.cap_count <= last_tag_q.cap_count;
             result_q.cap_frac <= last_tag_q.cap_frac;
             state_q <= PkRecip;
-          end else begin
+          end else if (!(|lane_busy) && !drain_q.valid) begin
             merge_index_q <= merge_index_q + 1'b1;
           end
         end
@@ -438,6 +472,9 @@ module olt_peak
 
   assign unused_fields = ^{track_q.bin, last_tag_q, div_remainder};
 
+  `OLT_ASSERT_NEVER(merge_unsettled_a,
+                    (state_q == PkMerge) && (merge_index_q == 5'(MergeEnd)) && merge_busy, clk_i,
+                    rst_ni)
   `OLT_ASSERT_NEVER(cmd_while_busy_a, (cmd_i != PeakNone) && (state_q != PkIdle), clk_i, rst_ni)
   `OLT_ASSERT_NEVER(recip_too_wide_a, div_done && (recip_quotient[RecipShift:32] != '0), clk_i,
                     rst_ni)

@@ -32,9 +32,12 @@ module olt_peak_handoff
     HoIdle,
     HoCount,
     HoRateProduct,
+    HoRateSum,
     HoRate,
     HoMulStart,
     HoMultiply,
+    HoAddLow,
+    HoAddMiddle,
     HoAddHigh,
     HoModStart,
     HoModulo,
@@ -53,8 +56,16 @@ module olt_peak_handoff
   logic [31:0] cap_low_q;
   logic [CountWidth-1:0] start_count_q;
   logic carry_q;
-  logic signed [FreqWidth+RateWidth-1:0] code_product_q;
-  logic signed [FreqWidth+RateWidth-1:0] carr_product_q;
+  logic [RateWidth-1:0] code_product_q;
+  logic [RateWidth-1:0] carr_product_q;
+  logic signed [FreqWidth+16:0] code_low_q;
+  logic signed [16:0] code_high_q;
+  logic signed [FreqWidth+16:0] carr_low_q;
+  logic signed [16:0] carr_high_q;
+  logic [HalfChipWidth:0] back_phase_q;
+  logic [31:0] elapsed_q;
+  logic low_carry_q;
+  logic [31:0] high_q;
   logic [RateWidth-1:0] code_rate_q;
   logic [RateWidth-1:0] carr_rate_q;
   logic [31:0] frac_q;
@@ -71,25 +82,45 @@ module olt_peak_handoff
 
   logic unused_fields;
 
-  assign two_l = {1'b0, cfg_i.code_len, 1'b0};
+  // Register the rate configuration and the code length near their users
+  logic [RateWidth-1:0] code_rate_cfg_q;
+  logic [RateWidth-1:0] carr_rate_cfg_q;
+  logic signed [RateWidth-1:0] code_step_cfg_q;
+  logic signed [RateWidth-1:0] carr_step_cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      two_l <= '0;
+      code_rate_cfg_q <= '0;
+      carr_rate_cfg_q <= '0;
+      code_step_cfg_q <= '0;
+      carr_step_cfg_q <= '0;
+    end else begin
+      two_l <= {1'b0, cfg_i.code_len, 1'b0};
+      code_rate_cfg_q <= cfg_i.ho_code_rate;
+      carr_rate_cfg_q <= cfg_i.ho_carr_rate;
+      code_step_cfg_q <= cfg_i.ho_code_step;
+      carr_step_cfg_q <= cfg_i.ho_carr_step;
+    end
+  end
 
   // Code phase at the capture, ((2L - p) mod 2L) half-chips plus F0 / 2
-  logic [HalfChipWidth:0] back_phase;
   logic [31:0] base_low;
   logic [31:0] base_high;
 
-  assign back_phase = (phase_q == '0) ? '0 : two_l - (HalfChipWidth + 1)'(phase_q);
-  assign base_low   = {back_phase[0], cap_frac_q[31:1]};
-  assign base_high  = 32'(back_phase[HalfChipWidth:1]);
+  assign base_low  = {back_phase_q[0], cap_frac_q[31:1]};
+  assign base_high = 32'(back_phase_q[HalfChipWidth:1]);
 
   // Samples from the capture to the start, times the code rate
   logic mul_start;
   logic mul_done;
   logic [63:0] mul_product;
-  logic [32:0] sum_low;
+  logic [16:0] sum_low;
+  logic [16:0] sum_middle;
 
   assign mul_start = (state_q == HoMulStart);
-  assign sum_low   = {1'b0, mul_product[31:0]} + {1'b0, base_low};
+  assign sum_low = {1'b0, mul_product[15:0]} + {1'b0, base_low[15:0]};
+  assign sum_middle = {1'b0, mul_product[31:16]} + {1'b0, base_low[31:16]} + 17'(low_carry_q);
 
   olt_acq_mul #(
       .AWidth(32),
@@ -98,7 +129,7 @@ module olt_peak_handoff
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .start_i  (mul_start),
-      .a_i      (start_count_q[31:0] - cap_low_q),
+      .a_i      (elapsed_q),
       .b_i      (code_rate_q),
       .done_o   (mul_done),
       .product_o(mul_product)
@@ -129,17 +160,57 @@ module olt_peak_handoff
   logic [ChipWidth-1:0] step_next;
   assign step_next = (step_q == cfg_i.code_len - ChipWidth'(1)) ? '0 : step_q + ChipWidth'(1);
 
+  // Intermediate values, without reset because the state machine loads each before its use
+  logic elapsed_borrow_q;
+
+  always_ff @(posedge clk_i) begin
+    case (state_q)
+      HoIdle: begin
+        if (start_i && !clear_i) begin
+          phase_q <= phase_i;
+          freq_q <= freq_i;
+          cap_frac_q <= cap_frac_i;
+          cap_low_q <= cap_count_i[31:0];
+        end
+      end
+
+      // Samples from the capture to the start, in 16-bit halves
+      HoCount: begin
+        {elapsed_borrow_q, elapsed_q[15:0]} <= {1'b0, start_count_q[15:0]} - {1'b0, cap_low_q[15:0]};
+        back_phase_q <= (phase_q == '0) ? '0 : two_l - (HalfChipWidth + 1)'(phase_q);
+      end
+
+      // Rates of the winning frequency, with each step split into halves
+      HoRateProduct: begin
+        elapsed_q[31:16] <= start_count_q[31:16] - cap_low_q[31:16] - 16'(elapsed_borrow_q);
+        code_low_q <= freq_q * $signed({1'b0, code_step_cfg_q[15:0]});
+        code_high_q <= freq_q * $signed(code_step_cfg_q[31:16]);
+        carr_low_q <= freq_q * $signed({1'b0, carr_step_cfg_q[15:0]});
+        carr_high_q <= freq_q * $signed(carr_step_cfg_q[31:16]);
+      end
+
+      // Keep product bits 32 to 1, which are all the rates use
+      HoRateSum: begin
+        code_product_q[14:0] <= code_low_q[15:1];
+        code_product_q[RateWidth-1:15] <= code_high_q + 17'($signed(code_low_q[FreqWidth+16:16]));
+        carr_product_q[14:0] <= carr_low_q[15:1];
+        carr_product_q[RateWidth-1:15] <= carr_high_q + 17'($signed(carr_low_q[FreqWidth+16:16]));
+      end
+
+      HoAddLow: begin
+        low_carry_q <= sum_low[16];
+        high_q <= mul_product[63:32] + base_high;
+      end
+
+      default: ;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= HoIdle;
-      phase_q <= '0;
-      freq_q <= '0;
-      cap_frac_q <= '0;
-      cap_low_q <= '0;
       start_count_q <= '0;
       carry_q <= 1'b0;
-      code_product_q <= '0;
-      carr_product_q <= '0;
       code_rate_q <= '0;
       carr_rate_q <= '0;
       frac_q <= '0;
@@ -158,10 +229,6 @@ module olt_peak_handoff
       case (state_q)
         HoIdle: begin
           if (start_i && !clear_i) begin
-            phase_q <= phase_i;
-            freq_q <= freq_i;
-            cap_frac_q <= cap_frac_i;
-            cap_low_q <= cap_count_i[31:0];
             {carry_q, start_count_q[31:0]} <= {1'b0, live_count_i[31:0]} + 33'(HandoffLead);
             start_count_q[CountWidth-1:32] <= live_count_i[CountWidth-1:32];
             state_q <= HoCount;
@@ -174,16 +241,17 @@ module olt_peak_handoff
           state_q <= HoRateProduct;
         end
 
-        // Rates of the winning frequency
         HoRateProduct: begin
-          code_product_q <= freq_q * cfg_i.ho_code_step;
-          carr_product_q <= freq_q * cfg_i.ho_carr_step;
+          state_q <= HoRateSum;
+        end
+
+        HoRateSum: begin
           state_q <= HoRate;
         end
 
         HoRate: begin
-          code_rate_q <= cfg_i.ho_code_rate + RateWidth'(code_product_q >>> 1);
-          carr_rate_q <= cfg_i.ho_carr_rate + RateWidth'(carr_product_q >>> 1);
+          code_rate_q <= code_rate_cfg_q + code_product_q;
+          carr_rate_q <= carr_rate_cfg_q + carr_product_q;
           state_q <= HoMulStart;
         end
 
@@ -193,14 +261,24 @@ module olt_peak_handoff
 
         HoMultiply: begin
           if (mul_done) begin
-            frac_q  <= sum_low[31:0];
-            carry_q <= sum_low[32];
-            state_q <= HoAddHigh;
+            state_q <= HoAddLow;
           end
         end
 
+        // Fraction and chip of the start, one 16 or 32-bit add per cycle
+        HoAddLow: begin
+          frac_q[15:0] <= sum_low[15:0];
+          state_q <= HoAddMiddle;
+        end
+
+        HoAddMiddle: begin
+          frac_q[31:16] <= sum_middle[15:0];
+          carry_q <= sum_middle[16];
+          state_q <= HoAddHigh;
+        end
+
         HoAddHigh: begin
-          chip_high_q <= mul_product[63:32] + base_high + 32'(carry_q);
+          chip_high_q <= high_q + 32'(carry_q);
           state_q <= HoModStart;
         end
 
@@ -296,7 +374,7 @@ module olt_peak_handoff
   assign channel_o = channel_q;
   assign busy_o = (state_q != HoIdle);
 
-  assign unused_fields = ^{cfg_i, cap_count_i[CountWidth-1:32], cap_frac_q[0], div_quotient};
+  assign unused_fields = ^{cfg_i, code_low_q[0], carr_low_q[0], cap_count_i[CountWidth-1:32], cap_frac_q[0], div_quotient};
 
   `OLT_ASSERT_STABLE_VALID(request_stable_a, req_o.valid, rsp_i.done, req_o.desc, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(response_unexpected_a, rsp_i.done && !req_valid_q, clk_i, rst_ni)

@@ -78,11 +78,12 @@ RESULT_REGS = [0x570, 0x574, 0x578, 0x57C, 0x580, 0x584] + \
     [0x590 + 0x10 * k + w for k in range(4) for w in (0, 4, 8)]
 
 
-def run_bench(binary, search, samples, script_lines, max_cycles, codemem=None):
+def run_bench(binary, search, samples, script_lines, max_cycles, codemem=None, frame_cycles=1):
     script = os.path.join(search.workdir, f"{search.name}.script")
     with open(script, "w") as handle:
         handle.write("\n".join(script_lines) + "\n")
-    cmd = [binary, "--samples", samples, "--script", script, "--max-cycles", str(max_cycles)]
+    cmd = [binary, "--samples", samples, "--script", script, "--max-cycles", str(max_cycles),
+           "--frame-cycles", str(frame_cycles)]
     if codemem:
         cmd += ["--codemem", codemem]
     print(f"[{search.name}] running {' '.join(cmd)}", flush=True)
@@ -303,6 +304,17 @@ def test_multi(binary, workdir):
     return chk.failures
 
 
+def write_code_memory(path, chips, slot):
+    with open(path, "w") as handle:
+        for w in range((len(chips) + 31) // 32):
+            word = 0
+            for b in range(32):
+                k = 32 * w + b
+                if k < len(chips):
+                    word |= int(chips[k]) << b
+            handle.write(f"{320 * slot + w:x} {word:x}\n")
+
+
 def test_511(binary, workdir):
     """A 511-chip memory-code search, a command while busy and a full hand-off pool."""
     chk = Checker("code_511")
@@ -310,14 +322,7 @@ def test_511(binary, workdir):
     search = Search("code_511", workdir, 511, lfsr, chips, 0.511e6, 5, 1, 2, code_src=1,
                     mem_slot=3)
     codemem = os.path.join(workdir, "code_511.mem")
-    with open(codemem, "w") as handle:
-        for w in range((511 + 31) // 32):
-            word = 0
-            for b in range(32):
-                k = 32 * w + b
-                if k < 511:
-                    word |= int(chips[k]) << b
-            handle.write(f"{320 * 3 + w:x} {word:x}\n")
+    write_code_memory(codemem, chips, 3)
     code_phase, doppler = 123.6, -620.0
     n = samples_needed(search, 1) + 1_000_000
     path = os.path.join(workdir, "code_511.bin")
@@ -426,20 +431,84 @@ def test_refused(binary, workdir):
 
 
 def test_srst(binary, workdir):
-    """The soft reset abandons a search, and a new one then completes."""
+    """Soft resets with a code SRAM read and then a hand-off in flight, then a full search."""
     chk = Checker("soft_reset")
     lfsr, chips = model.glonass_code()
-    search = Search("soft_reset", workdir, 511, lfsr, chips, 0.511e6, 3, 1, 1, ho_en=False)
+    search = Search("soft_reset", workdir, 511, lfsr, chips, 0.511e6, 5, 1, 2, code_src=1,
+                    mem_slot=5)
+    codemem = os.path.join(workdir, "soft_reset.mem")
+    write_code_memory(codemem, chips, 5)
+    code_phase, doppler = 40.0, 300.0
     path = os.path.join(workdir, "soft_reset.bin")
     n = 3 * samples_needed(search, 1)
-    model.make_signal(path, n, chips, 0.511e6, 40.0, 300.0, 48.0, 13)
-    lines = search.writes() + ["start", "run 30000", "srst", "r 570", "start", "wait_done",
-                               "r 570", "r 590"]
-    rc, log = run_bench(binary, search, path, lines, 5_000_000)
+    print(f"[{search.name}] generating {n} samples", flush=True)
+    model.make_signal(path, n, chips, 0.511e6, code_phase, doppler, 48.0, 13)
+    lines = search.writes() + ["pool 9", "start", "srst_code", "r 570", "start", "srst_handoff",
+                               "r 570", "start", "wait_done"] + [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 5_000_000, codemem)
     chk.check(rc == 0, f"bench exit {rc}")
+    requests = re.findall(r"srst request cycle=\d+ code_reads=(\d+) code_req=(\d) handoff=(\d)", log)
+    releases = re.findall(r"srst done busy=(\d) cycle=\d+ code_reads=(\d+) code_req=(\d) "
+                          r"handoff=(\d) handoffs_answered=(\d+)", log)
     status = [int(m.group(1), 16) for m in re.finditer(r"reg 0x570 = 0x([0-9a-f]+)", log)]
-    chk.check(len(status) == 2 and not status[0] & 1, "soft reset clears BUSY")
-    chk.check(len(status) == 2 and status[1] & 2, "search after the soft reset completes")
+    if len(requests) != 2 or len(releases) != 2 or len(status) < 3:
+        chk.check(False, f"two soft resets and three status reads ({len(requests)}, "
+                  f"{len(releases)}, {len(status)})")
+        print(log[-2000:])
+        return chk.failures
+
+    # Reset with a code read in flight: held until the read is answered
+    chk.check(int(requests[0][0]) > 0, f"code reads in flight at the first soft reset "
+              f"({requests[0][0]})")
+    busy, reads, presented, _, _ = releases[0]
+    chk.check(busy == "0" and reads == "0" and presented == "0",
+              f"first soft reset ends with no code read left (reads {reads}, request {presented})")
+    chk.check(not status[0] & 1, f"first soft reset clears BUSY (status 0x{status[0]:x})")
+
+    # Reset with a hand-off presented: held until the channels answer it
+    chk.check(requests[1][2] == "1", "hand-off presented at the second soft reset")
+    busy, _, _, presented, answered = releases[1]
+    chk.check(busy == "0" and presented == "0" and answered == "1",
+              f"second soft reset ends after the hand-off is answered (answered {answered}, "
+              f"request {presented})")
+    chk.check(not status[1] & 1, f"second soft reset clears BUSY (status 0x{status[1]:x})")
+
+    # Search after both resets, against the model
+    tail = log[log.rindex("start cycle="):]
+    regs, captures, handoff, done, lead = parse(tail)
+    chk.check(status[-1] & 2 and not status[-1] & 1, f"search after the soft resets completes "
+              f"(status 0x{status[-1]:x})")
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    check_search(chk, search, capture, regs, captures, handoff, lead, 9)
+    os.remove(path)
+    return chk.failures
+
+
+def test_frame_12(binary, workdir):
+    """A C/A search with one frame every 12 cycles, as at the top level."""
+    chk = Checker("frame_12")
+    search = ca_search(workdir, "frame_12", 11, 5, 1, 2)
+    code_phase, doppler = 611.7, 320.0
+    n = samples_needed(search, 1)
+    path = os.path.join(workdir, "frame_12.bin")
+    print(f"[{search.name}] generating {n} samples", flush=True)
+    model.make_signal(path, n, search.chips, CA_RATE, code_phase, doppler, 45.0, 16)
+    # Start after one whole output sample at the written rate, because the resampler runs before the
+    # rates are set and the model assumes one rate from the capture's first frame on
+    lines = search.writes() + ["pool 4", f"run {12 * 256}", "start", "wait_done"] + \
+        [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 12 * n, frame_cycles=12)
+    chk.check(rc == 0, f"bench exit {rc}")
+    if rc != 0:
+        print(log[-2000:])
+        return chk.failures
+    regs, captures, handoff, done, lead = parse(log)
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    check_search(chk, search, capture, regs, captures, handoff, lead, 4)
+    rate = CA_RATE * (1 + doppler / model.L1_HZ) / model.FS
+    good, err, ferr = truth_check(chk, search, regs, code_phase, rate, doppler)
+    chk.check(good, f"found the signal, phase error {err:.3f} chip, frequency error {ferr:.0f} Hz")
+    os.remove(path)
     return chk.failures
 
 
@@ -475,7 +544,8 @@ def main():
 
     if args.mode == "test":
         tests = dict(refused=test_refused, code_511=test_511, soft_reset=test_srst,
-                     boc=test_boc, dwell_3ms_x4=test_multi, far_bins=test_far_bins)
+                     boc=test_boc, dwell_3ms_x4=test_multi, far_bins=test_far_bins,
+                     frame_12=test_frame_12)
         failures = 0
         for name, func in tests.items():
             if args.only and name != args.only:
@@ -500,6 +570,13 @@ def main():
         chk.check(bench_cycles <= SEARCH_CYCLE_LIMIT, "full C/A search within 4 ms of core time")
         chk.check(0 <= bench_cycles - cycles <= 4096,
                   "SEARCH_CYCLES agrees with the bench count less the first replica load")
+        gate = re.search(r"array clock cycles=(\d+) running=(\d)", log)
+        gate_cycles = int(gate.group(1)) if gate else -1
+        print(f"array clock: {gate_cycles} cycles from start to done")
+        chk.check(gate is not None and gate.group(2) == "0",
+                  "array clock stopped after the search")
+        chk.check(0 < gate_cycles <= bench_cycles,
+                  "array clock stopped while the capture was taken")
         capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
         check_search(chk, search, capture, regs, captures, handoff, lead, -1)
         rate = CA_RATE * (1 + doppler / model.L1_HZ) / model.FS

@@ -23,7 +23,8 @@ struct CodeResponse {
 
 class Bench {
  public:
-  explicit Bench(VerilatedContext* context) : top_(new Vtb_acq{context}) {}
+  Bench(VerilatedContext* context, uint32_t frame_cycles)
+      : top_(new Vtb_acq{context}), frame_cycles_(frame_cycles) {}
   ~Bench() {
     top_->final();
     delete top_;
@@ -68,6 +69,7 @@ class Bench {
       exhausted_ = true;
     }
     top_->frame_valid_i = top_->rst_ni;
+    top_->slot_i = slot_;
     top_->frame_count_i = frame_count_;
     top_->band0_i_i = (top_->rst_ni && have_sample) ? (samples_[index] & 7) : 0;
     top_->band0_q_i = (top_->rst_ni && have_sample) ? (samples_[index + 1] & 7) : 0;
@@ -86,6 +88,7 @@ class Bench {
 
     // Hand-off pool answers after a few cycles
     top_->ho_done_i = 0;
+    handoff_presented_ = top_->ho_valid_o;
     if (top_->ho_valid_o) {
       if (handoff_wait_ == 0) {
         std::printf("handoff chip=%u frac=%u count=%llu carr=%u code=%u lfsr1=%u lfsr2=%u "
@@ -99,6 +102,7 @@ class Bench {
       }
       ++handoff_wait_;
       if (handoff_wait_ == 6) {
+        ++handoffs_answered_;
         top_->ho_done_i = 1;
         top_->ho_ok_i = pool_channel_ >= 0;
         top_->ho_channel_i = pool_channel_ >= 0 ? pool_channel_ : 0;
@@ -117,7 +121,10 @@ class Bench {
       uint32_t data = code_memory_.empty() ? 0 : code_memory_.at(request_address);
       code_queue_.push_back({cycle_ + 3, request_tag, data});
     }
-    if (top_->rst_ni) ++frame_count_;
+    if (top_->rst_ni && ++slot_ == frame_cycles_) {
+      slot_ = 0;
+      ++frame_count_;
+    }
     ++cycle_;
 
     if (top_->cap_done_o) {
@@ -127,6 +134,7 @@ class Bench {
       last_capture_cycle_ = cycle_;
       if (first_capture_cycle_ == 0) first_capture_cycle_ = cycle_;
     }
+    if (top_->array_clock_en_o) ++array_clock_cycles_;
     if (top_->done_o) done_seen_ = true;
     if (top_->handoff_fail_o) handoff_fail_seen_ = true;
   }
@@ -183,6 +191,7 @@ class Bench {
         words >> pool_channel_;
       } else if (op == "start") {
         done_seen_ = false;
+        array_clock_cycles_ = 0;
         bool error = false;
         Access(true, 0x500, 1, &error);
         start_cycle_ = cycle_;
@@ -191,15 +200,34 @@ class Bench {
         uint64_t count = 0;
         words >> count;
         for (uint64_t i = 0; i < count; ++i) Tick();
-      } else if (op == "srst") {
+      } else if (op == "srst" || op == "srst_code" || op == "srst_handoff") {
+        // Wait for a code read or a hand-off in flight when asked
+        bool code = op == "srst_code";
+        bool handoff = op == "srst_handoff";
+        while ((code && code_queue_.empty()) || (handoff && !handoff_presented_)) {
+          if (cycle_ >= max_cycles || done_seen_) {
+            std::printf("FAIL: watchdog, no %s in flight for the soft reset\n",
+                        code ? "code read" : "hand-off");
+            return 1;
+          }
+          Tick();
+        }
+        std::printf("srst request cycle=%llu code_reads=%zu code_req=%u handoff=%d\n",
+                    static_cast<unsigned long long>(cycle_), code_queue_.size(),
+                    top_->code_req_valid_o, handoff_presented_ ? 1 : 0);
+        uint64_t answered = handoffs_answered_;
         top_->srst_req_i = 1;
         Tick();
         top_->srst_req_i = 0;
         int guard = 0;
         do {
           Tick();
-        } while (top_->srst_busy_o && ++guard < 10000);
-        std::printf("srst done busy=%u\n", top_->srst_busy_o);
+        } while (top_->srst_busy_o && ++guard < 100000);
+        std::printf("srst done busy=%u cycle=%llu code_reads=%zu code_req=%u handoff=%u "
+                    "handoffs_answered=%llu\n",
+                    top_->srst_busy_o, static_cast<unsigned long long>(cycle_),
+                    code_queue_.size(), top_->code_req_valid_o, top_->ho_valid_o,
+                    static_cast<unsigned long long>(handoffs_answered_ - answered));
       } else if (op == "wait_done") {
         while (!done_seen_ && cycle_ < max_cycles) Tick();
         Tick();
@@ -213,6 +241,8 @@ class Bench {
                     static_cast<unsigned long long>(cycle_),
                     static_cast<unsigned long long>(cycle_ - first_capture_cycle_),
                     handoff_fail_seen_ ? 1 : 0);
+        std::printf("array clock cycles=%llu running=%u\n",
+                    static_cast<unsigned long long>(array_clock_cycles_), top_->array_clock_en_o);
         if (handoff_start_count_ != 0) {
           std::printf("handoff_lead frames=%lld\n",
                       static_cast<long long>(handoff_start_count_ - handoff_frame_));
@@ -231,6 +261,11 @@ class Bench {
   std::vector<uint32_t> code_memory_;
   std::deque<CodeResponse> code_queue_;
   uint64_t frame_count_ = 0;
+  uint32_t slot_ = 0;
+  uint32_t frame_cycles_ = 1;
+  uint64_t handoffs_answered_ = 0;
+  uint64_t array_clock_cycles_ = 0;
+  bool handoff_presented_ = false;
   uint64_t cycle_ = 0;
   uint64_t start_cycle_ = 0;
   uint64_t first_capture_cycle_ = 0;
@@ -253,13 +288,20 @@ int main(int argc, char** argv) {
   std::string script;
   std::string code_memory;
   uint64_t max_cycles = 100000000;
+  uint32_t frame_cycles = 1;
   for (int i = 1; i + 1 < argc; ++i) {
     if (!std::strcmp(argv[i], "--samples")) samples = argv[++i];
     else if (!std::strcmp(argv[i], "--script")) script = argv[++i];
     else if (!std::strcmp(argv[i], "--codemem")) code_memory = argv[++i];
     else if (!std::strcmp(argv[i], "--max-cycles")) max_cycles = std::strtoull(argv[++i], nullptr, 0);
+    else if (!std::strcmp(argv[i], "--frame-cycles")) frame_cycles = std::strtoul(argv[++i], nullptr, 0);
   }
-  Bench bench(context.get());
+  if (frame_cycles < 1 || frame_cycles > 12) {
+    std::printf("error: --frame-cycles must be 1 to 12\n");
+    return 2;
+  }
+  std::printf("frame every %u cycles\n", frame_cycles);
+  Bench bench(context.get(), frame_cycles);
   if (!bench.LoadSamples(samples)) {
     std::printf("error: cannot read samples %s\n", samples.c_str());
     return 2;

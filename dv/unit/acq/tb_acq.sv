@@ -9,6 +9,7 @@ module tb_acq
 
     // Frame
     input logic                  frame_valid_i,
+    input logic [ SlotWidth-1:0] slot_i,
     input logic [CountWidth-1:0] frame_count_i,
     input logic [           2:0] band0_i_i,
     input logic [           2:0] band0_q_i,
@@ -55,7 +56,8 @@ module tb_acq
     output logic                  handoff_fail_o,
     output logic                  cap_done_o,
     output logic [CountWidth-1:0] cap_count_o,
-    output logic [ FracWidth-1:0] cap_frac_o
+    output logic [ FracWidth-1:0] cap_frac_o,
+    output logic                  array_clock_en_o
 );
 
   olt_frame_t frame;
@@ -107,7 +109,7 @@ module tb_acq
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .frame_i       (frame),
-      .slot_i        ('0),
+      .slot_i        (slot_i),
       .csr_req_i     (csr_req),
       .csr_rsp_o     (csr_rsp),
       .srst_req_i    (srst_req_i),
@@ -122,8 +124,11 @@ module tb_acq
   );
 
   // Capture probe for the model's alignment
-  assign cap_done_o  = u_acq.cap_done;
+  assign cap_done_o = u_acq.cap_done;
   assign cap_count_o = u_acq.cap_count;
-  assign cap_frac_o  = u_acq.cap_frac;
+  assign cap_frac_o = u_acq.cap_frac;
+
+  // Clock gate probe of the replay path and cells
+  assign array_clock_en_o = u_acq.array_run || !u_acq.replay_idle || !u_acq.array_idle;
 
 endmodule
