@@ -4,20 +4,46 @@ Implementation
 Synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~
 
-The block is synthesized with Yosys and timed with OpenSTA on ASAP7 at the
+The block is synthesized with Yosys and timed with OpenROAD on ASAP7 at the
 slow corner (RVT, SS) and 480 MHz, a period of 2,083 ps. You run it on the
-full design or on one unit alone::
+full design, which takes about 45 minutes, or on one unit alone::
 
+   make synth BUILD=build_syn
    make synth SYN_TOP=olt_dma SYN_FILELIST=rtl/olt_dma.f SYN_OUT=build/syn/olt_dma
 
 Without arguments it synthesizes ``olt_top`` from ``rtl/olt.f`` into
-``build/syn``. The design is read with ``read_slang`` and ``SYNTHESIS``
-defined, so assertions are left out. Every RAM wrapper over 4,096 bits is
-built from the ``fakeram7`` macros, which are read from their Liberty files as
-black boxes. The units named in ``SYN_KEEP`` keep their boundaries and
-everything inside a unit is flattened, so that the mapper can buffer nets that
-fan out into submodules. The make target exits with an error when the worst
-setup slack is negative.
+``$(BUILD)/syn``. The flow runs these steps:
+
+1. ``read_slang`` reads the file list with ``SYNTHESIS``,
+   ``OLT_ASAP7_MACROS`` and ``OLT_ASAP7_CELLS`` defined, together with
+   ``olt_ram_1p_macro.sv`` and ``olt_ram_1r1w_macro.sv``. Every RAM wrapper
+   instance with ``Macro`` set, and every ``olt_ram_1p`` over 4,096 bits, is
+   built from ``fakeram7`` (one port) or ``fakeregfile`` (one read, one write)
+   macros, which are read from their Liberty files as black boxes.
+   ``olt_clk_gate`` becomes the ``ICGx1_ASAP7_75t_R`` cell.
+2. Every array that would stay in flops is listed in ``flop_arrays.txt``. An
+   array over 4,096 bits stops the run unless its module matches
+   ``SYN_FLOP_ARRAYS``, which by default admits the lane contexts and the
+   acquisition cell array, because both are read and written in every cycle.
+3. The units in ``SYN_KEEP`` keep their boundaries and everything inside a
+   unit is flattened. The default keeps ``olt_regs``, ``olt_time``, both
+   ``olt_dfe``, ``olt_codemem``, ``olt_ctx`` and its eight ``olt_lane``,
+   ``olt_loop``, ``olt_dma``, ``olt_acq``, ``olt_acqbuf`` and ``olt_peak``.
+4. ``synth`` builds adders as Sklansky prefix trees, ``dfflibmap`` maps the
+   flops onto the SEQ library, and ABC maps the logic (see below).
+5. OpenROAD reads the netlist with the cell and macro LEF and Liberty files,
+   applies ``syn/constraints.sdc``, sets a maximum fanout of 16 and a maximum
+   transition of 320 ps (the libraries' ``default_max_transition``), and
+   runs ``repair_design -pre_placement`` with the platform's dont-use list.
+   The buffers it inserts make a reported path a logic depth and not one
+   unbuffered net. Wires have no resistance or capacitance, because nothing
+   is placed.
+6. ``syn/report.py`` prints, per kept instance, the cells, flops, macros,
+   timed endpoints, failing endpoints, worst and total negative slack, then
+   the macros by type, the arrays left in flops, the worst path of every
+   kept instance, and the run time and peak memory of both tools.
+
+The make target exits with an error when the worst setup slack is negative.
 
 .. list-table::
    :header-rows: 1
@@ -25,43 +51,63 @@ setup slack is negative.
 
    * - Output
      - Contents
-   * - ``cells.txt``, ``cells_flat.txt``
-     - Cell counts per unit and for the flat netlist
+   * - ``cells.txt``
+     - Yosys cell counts per module
+   * - ``flop_arrays.txt``
+     - Arrays mapped to flops, with shape and bits
+   * - ``design_rules.rpt``
+     - Slew, capacitance and fanout violators left after buffering
+   * - ``timing_units.txt``, ``timing_groups.rpt``
+     - Endpoints, failing endpoints and slack per kept instance, and the
+       worst path of each
    * - ``timing_summary.txt``
-     - Period, worst setup slack and total negative slack
-   * - ``timing_groups.rpt``
-     - The worst path into each of the 40 worst registers
+     - Period, worst setup slack, total negative slack and inserted buffers
    * - ``timing_endpoints.rpt``
      - Every failing endpoint
    * - ``timing_paths.rpt``, ``timing_hold.rpt``
      - The 100 worst setup paths and the 5 worst hold paths
+   * - ``yosys.time``, ``sta.time``
+     - Run time in seconds and peak memory in kilobytes
 
-The figures are pessimistic, for three reasons. ABC in this tool set crashes
-on the AO, OA and SEQ libraries and in its ``&nf`` mapper, so the flow maps
-with the classic ``map`` command onto the SIMPLE and INVBUF cells only, and
-adders come out as chains of two-input gates. Timing is taken before
-placement, with an ideal clock, no wire load and no buffering across unit
-boundaries. A unit synthesized alone gives a third of the cycle to the logic
-outside each of its ports, which a port-to-port path inside the block does
-not need. The results are therefore a guide to where the RTL must be
-pipelined, not a sign-off.
+Technology mapping
+~~~~~~~~~~~~~~~~~~
+
+ABC maps the logic with ``abc -D 2083`` onto the SIMPLE, INVBUF, AO and OA
+libraries, using the default script of Yosys 0.69 for Liberty libraries,
+which ends in the delay-oriented ``&nf`` mapper. The cells that the platform
+excludes from layout (``*x1p*``, ``*xp*``, ``SDF*`` and ``ICG*``) are
+excluded here too. With this tool set ABC ran to completion with these
+libraries and ``&nf`` on every unit that was run alone and on the full
+design. The SEQ library is not given to ABC, because ``dfflibmap`` maps the
+flops before.
+
+An earlier version of the flow mapped with the classic ``map`` command onto
+the SIMPLE and INVBUF cells only and timed the netlist without buffering. It
+built every adder as a ripple chain of two-input gates (about 2 ns for
+32 bits) and reported unbuffered nets of high fanout, such as a sample valid
+with a clock-to-output delay of 990 ps, as logic paths. The misses of
+``olt_time`` (-154.9 ps) and ``olt_dfe`` (-61.4 ps) were of that kind.
 
 Timing exceptions
 ~~~~~~~~~~~~~~~~~
 
-``syn/constraints.sdc`` holds the clock, the port delays and three
-exceptions. There is no multicycle path.
+``syn/constraints.sdc`` holds the clock, the port delays, the gated clock and
+three exceptions. There is no multicycle path.
 
 .. list-table::
    :header-rows: 1
    :widths: 38 62
 
-   * - Exception
+   * - Constraint
      - Reason
+   * - Generated clock ``clk_gated`` on the output of every ``ICG`` cell
+     - The clock reaches the gated flops through the clock gate, divided by
+       one. The enable is checked against the clock by the cell's own setup
+       and hold arcs.
    * - False path from ``rst_ni``
      - The reset is asynchronous and its release is synchronized by
-       ``olt_rst_sync``. The reset tree is not buffered before placement, so
-       recovery and removal are checked after placement.
+       ``olt_rst_sync``. The reset tree is built in layout, where recovery
+       and removal are checked.
    * - False path to every ``RESETN`` and ``SETN`` pin
      - The same reset tree, seen at the flops. Only data pins are timed.
    * - False path from ``time_mark_i``
@@ -74,106 +120,235 @@ of zero, and every output has the same and a load of 2 fF.
 Results
 ~~~~~~~
 
-Each unit was synthesized alone with the command in the table and
-``SYN_OUT=build/syn/<unit>``. The figures of ``olt_time``, ``olt_codemem``,
-``olt_dfe`` and ``olt_loop`` are from the RTL after their pipelining for
-480 MHz.
+The full design was synthesized with ``make synth BUILD=build_syn`` and each
+unit alone with ``make synth SYN_TOP=<unit> SYN_FILELIST=rtl/<unit>.f
+SYN_OUT=build_syn/syn/<unit>``. Cells include the macros, one cell each, and
+not the buffers of ``repair_design``. A unit synthesized alone gives a third
+of the cycle to the logic outside each of its ports, which its place in the
+full design does not need.
 
-.. list-table::
+.. list-table:: Full design, ``make synth BUILD=build_syn SYN_OUT=build_syn/syn/olt_top``
    :header-rows: 1
-   :widths: 16 34 12 12 14 12
+   :widths: 26 12 10 8 10 12 12
 
-   * - Unit
-     - Command
+   * - Instance
      - Cells
+     - Flops
+     - Macros
+     - Failing endpoints
      - Worst slack (ps)
      - Total negative slack (ps)
-     - Failing endpoints
-   * - ``olt_dma``
-     - ``make synth SYN_TOP=olt_dma SYN_FILELIST=rtl/olt_dma.f``
-     - 18,995
-     - +160.3
+   * - ``u_regs``
+     - 931
+     - 67
      - 0
      - 0
-   * - ``olt_regs``
-     - ``make synth SYN_TOP=olt_regs SYN_FILELIST=rtl/olt_regs.f``
-     - 992
-     - +228.7
+     - +602.8
+     - 0
+   * - ``u_time``
+     - 8,125
+     - 1,386
      - 0
      - 0
-   * - ``olt_time``
-     - ``make synth SYN_TOP=olt_time SYN_FILELIST=rtl/olt_time.f``
-     - 12,416
-     - -154.9
-     - -9,564
-     - 135
-   * - ``olt_codemem``
-     - ``make synth SYN_TOP=olt_codemem SYN_FILELIST=rtl/olt_codemem.f``
-     - 2,313
-     - +494.2
+     - +468.4
+     - 0
+   * - ``g_dfe[0].u_dfe``
+     - 18,595
+     - 2,093
      - 0
      - 0
-   * - ``olt_dfe``
-     - ``make synth SYN_TOP=olt_dfe SYN_FILELIST=rtl/olt_dfe.f``
-     - 27,153
-     - -61.4
-     - -253
-     - 10
-   * - ``olt_loop``
-     - ``make synth SYN_TOP=olt_loop SYN_FILELIST=rtl/olt_loop.f``
-     - 85,499
-     - -148.5
-     - -5,172
-     - 61
+     - +563.9
+     - 0
+   * - ``g_dfe[1].u_dfe``
+     - 18,653
+     - 2,093
+     - 0
+     - 0
+     - +605.1
+     - 0
+   * - ``u_codemem``
+     - 2,057
+     - 351
+     - 8
+     - 0
+     - +712.3
+     - 0
+   * - ``u_ctx``
+     - 77,761
+     - 16,346
+     - 30
+     - 402
+     - -118.0
+     - -35,556.7
+   * - ``u_ctx/g_lane[0..7].u_lane``, each
+     - 57,092 to 57,186
+     - 16,831 to 16,835
+     - 4
+     - 0
+     - +550.2 to +653.6
+     - 0
+   * - ``u_loop``
+     - 67,512
+     - 26,690
+     - 15
+     - 0
+     - +140.9
+     - 0
+   * - ``u_dma``
+     - 13,076
+     - 2,748
+     - 1
+     - 0
+     - +592.2
+     - 0
+   * - ``u_acq``
+     - 422,465
+     - 87,035
+     - 8
+     - 0
+     - +558.2
+     - 0
+   * - ``u_acq/u_acqbuf``
+     - 6,168
+     - 1,283
+     - 20
+     - 14
+     - -138.2
+     - -1,330.2
+   * - ``u_acq/u_peak``
+     - 31,553
+     - 3,583
+     - 0
+     - 197
+     - -91.2
+     - -9,614.5
+   * - ``olt_top`` (glue and ports)
+     - 77
+     - 2
+     - 0
+     - 0
+     - +1,196.9
+     - 0
+   * - Total
+     - 1,124,093
+     - 278,341
+     - 114
+     - 613
+     - -138.2
+     - -46,501.4
 
-The cell counts include the fakeram macros as one cell each.
+The full design has one clock gate (``olt_acq``) and no latch, and
+``repair_design`` added 114,255 buffers. Yosys ran for 31.9 minutes with a
+peak of 3.5 GB and OpenROAD for 10.1 minutes with a peak of 6.4 GB. Most
+flops are the lane contexts and the acquisition cell array, which the flow
+admits as flop arrays.
 
-``olt_ctx`` was run with its submodules kept apart (``SYN_KEEP="olt_ctx
-olt_lane* olt_shadow* olt_dump_queue* olt_meas_latch* olt_handoff* olt_corr*
-olt_code* olt_bank_ram*"``), because the flattened run did not finish within
-20 CPU minutes and 9 GB. It has 2,032,265 cells, most of them storage built
-from flops: the shadow descriptors (491,505 cells), the dump queue (8 banks of
-46,651), the lane contexts (8 of 26,933) and the measurement latch (8 of
-20,533). Its worst slack of -192,539 ps comes from read addresses that fan out
-unbuffered into those banks, so it shows where storage must move into RAM
-macros rather than a logic depth. ``olt_acq`` was run the same way, with its
-capture buffer and peak detector kept apart and the cell array flattened into
-the unit (45 minutes). It has 912,671 cells, and its worst slack of -74,100 ps comes
-from the drain control enables that fan out, unbuffered, to the 1,024 cells.
-``olt_top`` has not been synthesized. Its units add up to about three million
-cells in this flow, most of them flop storage in ``olt_ctx`` and ``olt_acq``,
-which must move into RAM macros before the full design can be mapped.
-
-Worst paths
-~~~~~~~~~~~
-
-.. list-table::
+.. list-table:: Macros of the full design
    :header-rows: 1
-   :widths: 14 12 74
+   :widths: 40 20
+
+   * - Macro
+     - Count
+   * - ``fakeram7_2048x39``
+     - 8
+   * - ``fakeram7_256x256``
+     - 1
+   * - ``fakeram7_256x32``
+     - 20
+   * - ``fakeram7_128x64``
+     - 6
+   * - ``fakeram7_64x256``
+     - 30
+   * - ``fakeregfile_128x64``
+     - 17
+   * - ``fakeregfile_32x46``
+     - 32
+
+.. list-table:: Units alone, ``make synth SYN_TOP=<unit> SYN_FILELIST=rtl/<unit>.f SYN_OUT=build_syn/syn/<unit>``
+   :header-rows: 1
+   :widths: 20 12 10 8 14 36
 
    * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack (ps)
+     - Worst path
+   * - ``olt_regs``
+     - 931
+     - 67
+     - 0
+     - +308.6
+     - ``paddr_i`` to ``dfe_csr_req_o``, the address decode
+   * - ``olt_time``
+     - 8,030
+     - 1,386
+     - 0
+     - +196.3
+     - ``csr_req_i`` to ``csr_rsp_o``, the register read
+   * - ``olt_dfe``
+     - 18,702
+     - 2,093
+     - 0
+     - +630.6
+     - Notch coefficient step to the blanker count
+   * - ``olt_codemem``
+     - 2,081
+     - 351
+     - 8
+     - +669.1
+     - ``lane_req_i`` to the arbiter pointer
+   * - ``olt_dma``
+     - 13,097
+     - 2,760
+     - 1
+     - +541.8
+     - ``csr_req_i`` to a ring's write pointer
+
+Each of these runs took less than a minute per tool and less than 0.4 GB.
+
+.. list-table:: Failing paths of the full design
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Instance
      - Slack (ps)
      - Path
-   * - ``olt_dma``
-     - +160.3
-     - ``drop_count_q`` to itself: the 32-bit saturating drop counter
-   * - ``olt_regs``
-     - +228.7
-     - ``paddr_i`` to the unit request ports: the address decode
-   * - ``olt_time``
-     - -154.9
-     - ``pps_period_q`` through the 32-bit subtract of the offset step of the
-       PPS sequencer into ``work_q``
-   * - ``olt_codemem``
-     - +494.2
-     - Registered grant to the request register
-   * - ``olt_dfe``
-     - -61.4
-     - Sample valid through the histogram window compare into ``seq_q``
-   * - ``olt_loop``
-     - -148.5
-     - Loop filter stage: the variable gain shift and a 33-bit add in one
-       stage
+   * - ``u_acq/u_acqbuf``
+     - -138.2
+     - ``u_csr.cfg_q`` of ``olt_acq`` into ``index_q`` through a carry chain of
+       about 30 AO and OA cells
+   * - ``u_ctx``
+     - -118.0
+     - ``paddr_i`` at the top port (a third of the cycle outside) through the
+       combinational request of ``olt_regs`` into the address compare and
+       the fan-out of the fetch staging register ``u_fetch.stage_q``
+   * - ``u_acq/u_peak``
+     - -91.2
+     - ``merge_index_q`` into the sorted list ``u_merge.list_q``
+
+Timing fixes
+~~~~~~~~~~~~
+
+``olt_time_seq`` finds the next term of the PPS and epoch sequences with a
+restoring division and then adds the offset from the remainder to the next
+term. The offset, the period minus the remainder (33 bits), is now formed in
+two steps, the low 16 bits with their borrow and then the high 17 bits, and
+the step that cleared the offset for a zero remainder is merged into the
+second. The search keeps its number of cycles, so the first term and every
+edge come in the same cycle as before. The worst path into ``work_q`` has a
+slack of +500.4 ps in ``make synth SYN_TOP=olt_time SYN_FILELIST=rtl/olt_time.f
+SYN_OUT=build_syn/syn/olt_time``.
+
+``olt_dfe_hist`` closed a window with a 16-bit compare of the window position
+and a 32-bit increment of ``HIST_SEQ`` behind the sample valid. The compare
+now sets ``last_q`` when the position steps to the last sample, and
+``seq_next_q`` holds the next sequence number, prepared in the cycle after
+each window ends, so the valid only enables registers. ``HIST_SEQ`` and the
+read bins change in the same cycle as before. The worst path into ``seq_q``
+has a slack of +1,738.0 ps in ``make synth SYN_TOP=olt_dfe
+SYN_FILELIST=rtl/olt_dfe.f SYN_OUT=build_syn/syn/olt_dfe``, and the notch
+feedback accumulate (``k_wide_q``), the next one on the earlier list, +815.6 ps.
 
 DMA timing
 ~~~~~~~~~~

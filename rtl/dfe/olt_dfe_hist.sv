@@ -23,8 +23,9 @@ module olt_dfe_hist
   logic enable_q;
   olt_raw_sample_t raw_q;
   logic [HistWindowWidth-1:0] position_q;
-  logic last;
+  logic last_q;
   logic [SeqWidth-1:0] seq_q;
+  logic [SeqWidth-1:0] seq_next_q;
   logic done_q;
   logic [BinWidth-1:0] bin[NumComponents];
   logic [NumHistBins-1:0][NumComponents-1:0][HistCountWidth-1:0] live_q;
@@ -34,8 +35,6 @@ module olt_dfe_hist
   // Fold each code to its magnitude bin
   assign bin[0] = raw_q.i[BinWidth-1:0] ^ {BinWidth{raw_q.i[RawWidth-1]}};
   assign bin[1] = raw_q.q[BinWidth-1:0] ^ {BinWidth{raw_q.q[RawWidth-1]}};
-
-  assign last   = (position_q == WindowLast);
 
   always_comb begin
     live_next = live_q;
@@ -54,13 +53,18 @@ module olt_dfe_hist
       enable_q <= 1'b0;
       raw_q <= '0;
       position_q <= '0;
+      last_q <= 1'b0;
       seq_q <= '0;
+      seq_next_q <= SeqWidth'(1);
       done_q <= 1'b0;
       live_q <= '0;
       read_q <= '0;
     end else begin
       valid_q <= valid_i;
-      done_q  <= 1'b0;
+      done_q <= 1'b0;
+
+      // Prepare the next sequence number, because windows are far apart
+      seq_next_q <= seq_q + 1'b1;
       if (valid_i) begin
         enable_q <= enable_i;
         raw_q <= raw_i;
@@ -71,15 +75,18 @@ module olt_dfe_hist
         if (!enable_q) begin
           live_q <= '0;
           position_q <= '0;
-        end else if (last) begin
+          last_q <= 1'b0;
+        end else if (last_q) begin
           read_q <= live_next;
           live_q <= '0;
           position_q <= '0;
-          seq_q <= seq_q + 1'b1;
+          last_q <= 1'b0;
+          seq_q <= seq_next_q;
           done_q <= 1'b1;
         end else begin
           live_q <= live_next;
           position_q <= position_q + 1'b1;
+          last_q <= (position_q == WindowLast - 1'b1);
         end
       end
     end
@@ -90,5 +97,8 @@ module olt_dfe_hist
   assign done_o = done_q;
 
   `OLT_ASSERT(WindowRange_A, position_q <= WindowLast, clk_i, rst_ni)
+  `OLT_ASSERT(LastFlag_A, last_q == (position_q == WindowLast), clk_i, rst_ni)
+  `OLT_ASSERT(SeqNext_A, !(valid_q && enable_q && last_q) || seq_next_q == seq_q + 1'b1, clk_i,
+              rst_ni)
 
 endmodule

@@ -26,6 +26,8 @@ module olt_time_seq
   localparam int unsigned HalfWidth = CountWidth / 2;
   localparam int unsigned StepWidth = $clog2(CountWidth);
   localparam int unsigned RemWidth = PeriodWidth + 1;
+  localparam int unsigned OffsetLoWidth = PeriodWidth / 2;
+  localparam int unsigned OffsetHiWidth = RemWidth - OffsetLoWidth;
 
   typedef enum logic [3:0] {
     SeqIdle,
@@ -33,8 +35,8 @@ module olt_time_seq
     SeqDiffLo,
     SeqDiffHi,
     SeqDivide,
-    SeqOffset,
-    SeqOffsetZero,
+    SeqOffsetLo,
+    SeqOffsetHi,
     SeqSumLo,
     SeqSumHi
   } olt_seq_state_e;
@@ -75,6 +77,14 @@ module olt_time_seq
   assign sum_lo = {1'b0, target_q[HalfWidth-1:0]} + {1'b0, work_q[HalfWidth-1:0]};
   assign advance_lo = {1'b0, next_q[HalfWidth-1:0]} + (HalfWidth + 1)'(period_i);
   assign advance_hi = next_q[CountWidth-1:HalfWidth] + HalfWidth'(carry_q);
+
+  // Offset from the remainder to the next term, split at half the period width
+  logic [  OffsetLoWidth:0] offset_lo;
+  logic [OffsetHiWidth-1:0] offset_hi;
+
+  assign offset_lo = {1'b0, period_i[OffsetLoWidth-1:0]} - {1'b0, rem_q[OffsetLoWidth-1:0]};
+  assign offset_hi = OffsetHiWidth'(period_i[PeriodWidth-1:OffsetLoWidth]) -
+      rem_q[RemWidth-1:OffsetLoWidth] - OffsetHiWidth'(carry_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,19 +156,22 @@ module olt_time_seq
           work_q <= {work_q[CountWidth-2:0], 1'b0};
           step_q <= step_q + 1'b1;
           if (step_q == StepWidth'(CountWidth - 1)) begin
-            state_q <= SeqOffset;
+            state_q <= SeqOffsetLo;
           end
         end
-        SeqOffset: begin
-          // Distance from the target to the next term
-          work_q  <= CountWidth'(RemWidth'(period_i) - rem_q);
-          state_q <= SeqOffsetZero;
+        SeqOffsetLo: begin
+          // Distance from the target to the next term, low half
+          {carry_q, work_q[OffsetLoWidth-1:0]} <= offset_lo;
+          state_q <= SeqOffsetHi;
         end
-        SeqOffsetZero: begin
+        SeqOffsetHi: begin
           // A target that is itself a term needs no offset
           if (rem_q == '0) begin
             work_q <= '0;
+          end else begin
+            work_q[CountWidth-1:OffsetLoWidth] <= (CountWidth - OffsetLoWidth)'(offset_hi);
           end
+          carry_q <= 1'b0;
           state_q <= SeqSumLo;
         end
         SeqSumLo: begin
