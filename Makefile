@@ -15,7 +15,7 @@ include rtl/builds.mk
 
 ELAB_TOPS ?= $(BUILDS)
 
-.PHONY: all lint elab test sim clean
+.PHONY: all lint elab test sim coverage clean
 
 # Testbench, unit testbench and synthesis fragments
 -include dv/model/model.mk
@@ -40,18 +40,25 @@ lint:
 	  $(SLANG) -q -f $$f --top $$top; \
 	done
 
+# The enable latch of a clock gate is the only intended latch
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for b in $(ELAB_TOPS); do \
 	  top=$${b%%:*}; f=$${b#*:}; \
 	  echo "elab: yosys $$top"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log -p "read_slang -DSYNTHESIS -f $$f --top $$top; \
-	    hierarchy -check -top $$top; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	    hierarchy -check -top $$top; proc; \
+	    flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u w:*_gate.en_latched %ci1 %d; \
 	    check -assert -noinit"; \
 	done
 
 test:
 	@python3 dv/run_tests.py --build $(BUILD) $(if $(T),--test $(T)) --seed $(SEED)
+
+# Line, branch and cover-point coverage over the CI suite; with COVERAGE=1 it reports on the data that
+# make test COVERAGE=1 left
+coverage:
+	@python3 dv/coverage/run_coverage.py --build $(BUILD) --jobs $(TEST_JOBS) $(if $(filter 1,$(COVERAGE)),--skip-run)
 
 clean:
 	rm -rf $(BUILD)

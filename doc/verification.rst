@@ -76,9 +76,22 @@ Running
      - Effect
    * - ``make test``
      - Builds ``build/olt_sim`` and runs every test in
-       ``dv/tests/suite.txt`` on two workers
+       ``dv/tests/suite.txt``, ``TEST_JOBS`` at a time (default 2)
+   * - ``make test COVERAGE=1``
+     - Runs the same suite with the top-level tests on the coverage build
+       (``build/coverage/olt_sim``), each run leaving its coverage data in
+       ``build/coverage/data``
+   * - ``make coverage``
+     - Runs the suite's top-level tests on the coverage build and reports
+       line, branch and cover-point coverage of the RTL. With
+       ``COVERAGE=1`` it reports on the data of the last ``make test
+       COVERAGE=1`` instead.
    * - ``make test_long``
-     - Runs every test in ``dv/tests/suite_long.txt`` on two workers
+     - Runs every test in ``dv/tests/suite_long.txt``
+   * - ``make acq_cold_scenario``
+     - Runs ``olt_sim --scenario acq_cold --prn 1-8 --cn0 40`` (long suite)
+   * - ``make sim SIM_THREADS=2``
+     - Builds the harness with the design evaluated on two threads
    * - ``make test T=top_track SEED=3``
      - Runs one test with one seed, from either suite
    * - ``make sim``
@@ -112,16 +125,67 @@ not fail the run, and one that passes is reported as an unexpected pass.
 Every other failure, time-out or test that cannot run fails the run. Logs go
 to ``build/sim/logs``.
 
-The CI suite, ``dv/tests/suite.txt``, holds the unit tests, the register
-tests and the top-level tests that the 10-minute budget of ``make test``
-leaves room for: the single-channel, 96-channel, measurement-latency,
-hard-reset and PPS tests. The design simulates at about 12,000 to 17,000
-cycles a second and one millisecond of samples is 480,000 cycles, so each
-of the other top-level tests takes from 1.5 minutes to more than 30
-(``top_int_change`` runs 23.6 million cycles). They are kept in
-``dv/tests/suite_long.txt`` and run only with ``make test_long``, which
-allows one run 3,600 s of wall time instead of the 900 s of ``make
-test``.
+The CI suite, ``dv/tests/suite.txt``, holds the unit tests and every
+top-level test, with the stimulus of a test drawn from its seed on two seeds.
+A test whose stimulus is fixed (the seed changes only the noise, the AXI
+ready pattern left at 100 % and the random start state) runs on one seed.
+``make test_long`` keeps what does not fit the CI budget: the ``acq_cold``
+scenario with eight PRNs and ``top_int_change_ca``.
+``doc/known_issues.rst`` gives the reason for each. The runner starts the
+make targets first and then the top-level runs in order of their cycle
+limits, longest first, so that the two workers finish close together.
+
+CI runs ``.ci/run``, which calls ``make lint``, ``elab``, ``test``,
+``coverage``, ``formal`` and ``mutants`` in turn with ``COVERAGE=1``,
+``TEST_JOBS=2``, ``MUTANT_JOBS=2`` and ``SIM_THREADS=1``, so the top-level
+tests run once, on the coverage build, and ``make coverage`` reports on
+their data.
+
+Harness speed
+-------------
+
+A profile of ``top_all96`` (``perf record``, 30 s) puts about 95 % of the
+time in the verilated design: the sequential and combinational blocks of
+``olt_top`` (about 80 %), the sampling of assertion operands (9 %) and the
+assertion-enable check (5 %). The harness, the reference model and the
+signal generator take the rest. The harness does its background work (ring
+draining, the reference model and the acquisition bench's front end) once per
+sample rather than once per cycle, but this is not measurable against the
+design's cost.
+
+Every build is ``-O2`` (``OPT_FAST``, ``OPT_GLOBAL`` and the harness), with
+``-O1`` for the run-once initialization code. ``SIM_THREADS`` sets
+Verilator's ``--threads``. Two threads help only where a core is free beside
+each test job, so CI, with two jobs on two cores, builds with one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Before
+     - After
+   * - ``top_track`` seed 3, 1,456,330 cycles, one thread, cycles per
+       second of CPU time (``/usr/bin/time``)
+     - 16,800 (86.7 s user)
+     - 16,700 (87.1 s user)
+   * - ``top_all96`` seed 1, 1,486,272 cycles, one thread, wall time on a
+       quiet machine
+     - 18,591
+     - not measured
+   * - ``top_notch`` seed 2, 1,517,502 cycles, coverage build, cycles per
+       second of CPU time
+     - no coverage build
+     - 11,900 (127.5 s user)
+
+Both ``top_track`` runs ran side by side on a shared machine with a load
+average above 20, where each got about a fifth of a core (488 s and 483 s of
+wall time), so the CPU-time figure is the comparison. A two-thread build
+could not be timed fairly on that machine: with more runnable threads than
+cores its worker threads wait on each other, and it ran several times slower
+than the one-thread build. The speed of the harness is therefore unchanged,
+and the CI time was cut by shortening the tests and by running the
+top-level tests once instead of twice.
 
 Measured figures
 ----------------
@@ -148,13 +212,64 @@ strobe of the epoch frame to the last write response of the record.
    * - Measurement record in memory after the epoch, 200-cycle latency
      - 4,800 cycles
      - ``make meas_target``: 906 cycles
-   * - Wall time of ``make test`` on two workers
-     - About 10 minutes
-     - ``make test``: 443 s with ``build/olt_sim`` up to date. A
-       rebuild of ``build/olt_sim`` after a change to the design, its file
-       list or the set of testbench files took 213 to 268 s more, and one
-       after an edit of a single testbench file took 3 s. A run that
-       verilates the design again therefore takes about 11 to 12 minutes.
+   * - Wall time of CI on two cores
+     - About 30 minutes, at most 120
+     - ``taskset -c 0,1 .ci/run`` in a clean clone, on the
+       design before the RTL rewrite, had not finished when this was
+       written (see CI time below). Stages done: ``lint`` 37 s, ``elab``
+       268 s, coverage build of the harness 1,430 s, unit tests about 6
+       minutes. The estimate for the whole run is about 100 minutes plus
+       ``formal`` and ``mutants``, over the aim.
+
+CI time
+-------
+
+The CI time was measured once with ``taskset -c 0,1 .ci/run`` in a clean
+clone of the revision that moved the long tests into CI, on the design before
+the RTL rewrite now in progress. The machine was shared, with a load average
+between 9 and 24 on its eight cores, so each stage took longer than it would
+on two cores of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Stage
+     - Wall time
+   * - ``make lint``
+     - 37 s
+   * - ``make elab``
+     - 268 s
+   * - Coverage build of the harness (start of ``make test``)
+     - 1,430 s
+   * - Unit tests, eight make targets on two workers
+     - about 6 minutes
+   * - Top-level runs
+     - Four of the 55 runs had ended about 27 minutes after the first
+       started, when this was written: ``top_restart`` seeds 1 and 2 passed
+       in 724 s and 738 s, and ``top_20ms`` and ``top_meas_hold`` were
+       stopped by the runner's 900 s wall limit
+   * - ``make coverage``, ``formal``, ``mutants``
+     - not reached
+
+The stop of ``top_20ms`` was a fault of the runner, not of the test: its
+9.7 million cycles need about 820 s on the coverage build even with a core
+of its own. The runner now allows each top-level run its cycle limit at
+2,000 cycles per second (5,750 s for ``top_20ms``) when that is more than
+the 900 s default, and the cycle watchdog stays the limit that decides the
+test. The whole CI time has therefore not been measured.
+
+The top-level runs of the suite add up to about 109 million cycles (71
+million for the first seeds and 38 million for the second), counted from the
+runs above and estimated from the cycle limits where a run has not been
+logged. At the coverage build's 11,900 cycles per CPU second that is about
+9,100 CPU seconds, or about 76 minutes on two cores if both stay busy. With the builds, the unit
+tests, ``lint`` and ``elab``, CI therefore takes about 100 minutes before
+``formal`` and ``mutants``, which leaves little of the 120-minute limit and
+is far over the aim of half an hour. The second seeds of the five longest
+randomized tests (``top_restart``, ``top_blank_int``,
+``top_mixed_ownership``, ``acq_handoff_spacing`` and ``top_fw_loops``) make
+up about 18 million cycles of it.
 
 Test plan
 ---------
@@ -178,15 +293,14 @@ the model, so a pass includes that comparison.
      - Pass, seeds 1 and 2
    * - ``regs_reset``
      - Reset value of every register that has one: global, time base,
-       PPS and time mark, ring indices and status, channel vectors,
-       ``CH_CTRL`` of all 96 channels, front-end registers of both bands
-       against the model's front end, acquisition registers. Read-write
-       registers with reserved bits, descriptor words written with legal
-       random values and read back, the code SRAM window. Descriptor
-       words are not read before they are written, so their zero reset
-       value is not checked here.
+       PPS and time mark, ring indices and status, channel vectors, every
+       mapped descriptor word of all 96 channels (``CH_CTRL``, the start
+       and the update group, 2,304 words), front-end registers of both
+       bands against the model's front end, acquisition registers.
+       Read-write registers with reserved bits, descriptor words written
+       with legal random values and read back, the code SRAM window.
      - CI
-     - Pass, seed 1
+     - Pass, seeds 1 and 2 (13,050 cycles)
    * - ``regs_refused``
      - ``PSLVERR`` and no state change for unmapped addresses, read-only
        registers, partial strobes, epoch period range, locked epoch and ring
@@ -239,119 +353,149 @@ the model, so a pass includes that comparison.
    * - ``top_latency_def``
      - Worst latency of each batch of 96 merges, from the probe and the dump
        frame, equals ``LATENCY_MAX``
-     - Long
+     - CI
      - Pass, seed 1. Each batch of 96 merges has a worst latency of 69
        frames, equal to ``LATENCY_MAX``.
    * - ``corner_epoch_dump``
      - A code rollover, a dump and an epoch on one sample
-     - Long
+     - CI
      - Pass, seed 1
    * - ``corner_ring_full``
      - All 96 channels dump into a ring that fills and then is full: drop
        counts, unread records untouched, later records match
-     - Long
+     - CI
      - Pass, seed 1. 223 dump records match.
    * - ``corner_arm_boundary``
      - ``ARM`` completing exactly ``CtrlLatency`` cycles before the read
        stage of an integration's last sample, and one cycle later
-     - Long
+     - CI
      - Pass, seed 1
    * - ``top_spacing``
      - Spacing 40, 1, 40 on a 10.23 Mcps memory code with the prompt
        continuous
-     - Long
+     - CI
      - Pass, seed 1
    * - ``top_mixed_ownership``
      - Carrier loop in firmware committing a rate every integration, code
        loop in hardware, code lock held
-     - Long
+     - CI
      - Pass, seed 1
    * - ``top_restart``
      - Stop, restart on another PRN and Doppler, carrier loop taken into
        firmware and handed back, first dump at the new rate, phase lock
-     - Long
+     - CI
      - Pass, seed 1
    * - ``top_fw_loops``
      - Both loops in firmware, lock and C/N0 in the measurement record
-     - Long
+     - CI
      - Pass, seed 1. Lock and C/N0 in the measurement record match the
        model.
    * - ``top_arm_stop``
      - Arm, refused update-group write, stop, rewrite and restart
-     - Long
+     - CI
      - Pass, seed 1
    * - ``top_memcode_start``
      - Memory-code start 127 frames after ``GO`` refused as late, 128
        frames started, and a start with ``START_AT_COUNT`` off
-     - Long
+     - CI
      - Pass, seed 1. A lead of 127 frames is refused as late, and 128
        frames starts the channel.
    * - ``top_memcode_96``
      - 96 memory-code channels entering a new code word in one frame
-     - Long
+     - CI
      - Pass, seed 1
    * - ``top_int_change``
-     - ``INT_LEN`` from 1 to 20 without loading rates
+     - ``INT_LEN`` from 1 to 20 without loading rates, on a 1,023-chip
+       memory code at 10.23 Mcps (0.1 ms code periods): 20 dumps at
+       ``INT_LEN`` 1 and two at 20 against the model
+     - CI
+     - Pass, seeds 1 and 2, 3,236,393 cycles (25 and 2 dumps matched)
+   * - ``top_int_change_ca``
+     - The same change on a C/A code, from 1 ms to 20 ms integrations
      - Long
-     - Pass, seed 1
+     - Pass, seed 1, as ``top_int_change`` before it was shortened
+       (23.6 million cycles)
    * - ``top_20ms``
-     - 20 ms integrations of a strong noise-free signal, no saturation flag
-     - Long
-     - Pass, seed 1
+     - One 20 ms integration of a strong noise-free signal started on a
+       code-period boundary (800,000 samples), no saturation flag, prompt
+       above 2,000,000
+     - CI
+     - Pass, seed 1, 9,710,479 cycles (22 million limit before). The
+       prompt magnitude reached 5,536,492 of 8,388,607.
    * - ``axi_backpressure``
      - 30 % ``AWREADY`` and 50 % ``WREADY``, every record against the model
-     - Long
+     - CI
      - Pass, seed 2. 144 dump records and the measurement record match,
        with up to 8 bursts outstanding.
    * - ``axi_error_dump``
      - SLVERR on one dump record halts the dump ring only, and the ring
        reset resumes it
-     - Long
+     - CI
      - Pass, seed 1. The ring halted with SLVERR and resumed after its
        reset, and 29 dump records match.
    * - ``axi_error_meas``
      - DECERR on the measurement record halts the measurement ring only
-     - Long
+     - CI
      - Pass, seed 1
    * - ``reset_soft_track``
      - Tracking soft reset in mid-traffic, descriptor access right after
        it, descriptors kept, restart
-     - Long
+     - CI
      - Pass, seed 1
    * - ``reset_soft_ring``
      - Dump ring soft reset with bursts in flight, ring register access
        right after it, later records match
-     - Long
+     - CI
      - Pass, seed 1. The reset came with one burst outstanding.
    * - ``reset_soft_acq``
      - Acquisition soft reset of an idle engine while channels track:
        ``ACQ_CODE_LEN`` kept, access right after the reset, tracking
        records unaffected
-     - Long
+     - CI
      - Pass, seed 1
    * - ``top_meas_hold``
      - Epochs at 100 Hz with every write address stalled from before the
        first epoch to after the second, so the latch is held at the second:
        that epoch dropped, ``EPOCH_DROP`` set, the first and third records
        with their sequence numbers and dropped count against the model
-     - Long
+     - CI
      - Known issue, seed 1. A design assertion on the measurement header
        fires 34 cycles before the band-0 strobe of the second epoch, and
        the run stops there.
    * - ``top_blank_int``
-     - Blanker set to blank every sample of one whole 1 ms integration of a
-       locked channel: ``BLANK_COUNT`` against the model, zero
+     - Blanker set to blank every sample of the fifth 1 ms integration of
+       a locked channel: ``BLANK_COUNT`` against the model, zero
        correlations and discriminators, zero-power bit, lock cleared, the
        rates it ran under sent again, neighbours not zero power
-     - Long
-     - Pass, seed 1. 40,000 samples blanked, lock 111 before and 000 in
-       the blanked record.
+     - CI
+     - Pass, seeds 1 and 2 (2,531,611 and 2,892,757 cycles; 3,972,310 when
+       it blanked the seventh). 40,000 samples blanked, lock 111 before and
+       000 in the blanked record.
    * - ``top_histogram``
-     - Histogram of both bands read in the middle of three windows:
-       ``HIST_SEQ`` and all bins against the model, ``HIST0`` and
-       ``HIST1`` interrupts
-     - Long
-     - Pass, seed 1
+     - Histogram of both bands read in the middle of three windows, with
+       three band-0 strobes left out in the first: ``HIST_SEQ`` and all bins
+       against the model, ``HIST0`` and ``HIST1`` interrupts
+     - CI
+     - Pass, seeds 1 and 2, 1,220,715 cycles each
+   * - ``top_notch``
+     - A CW of amplitude 3 steps in noise of 1.5 steps on each band
+       (+2.3 MHz on band 0, -1.5 to -3.25 MHz from the seed on band 1).
+       Each band runs one notch section at a time, the other disabled,
+       first band 0 section 1 with band 1 section 0 and then the other two,
+       with ``RHO_SHIFT`` 5, ``STEP`` 64 and ``P`` from 0. Sixteen
+       ``NOTCHk_COEF`` and ``NOTCHk_PHASE`` readings 1,000 samples apart from
+       48,000 samples on go to ``dv/tb/notch_response.py``, which computes
+       the response with SciPy (``freqz``) and applies the specification's
+       limits: median depth at the tone at least 30 dB and every one at least
+       20 dB, 1 MHz either side within 1 dB, median tracked frequency within
+       5 kHz. After adaptation is stopped, ``NOTCHk_PHASE`` and
+       ``NOTCHk_COEF`` must equal the model's.
+     - CI
+     - Pass, seeds 1 and 2, 1,517,502 cycles each. Median depths 48.3,
+       44.8, 40.1 and 44.1 dB with seed 1 (band 0 sections 0 and 1, band 1
+       sections 0 and 1) and 43.6, 38.0, 44.7 and 45.1 dB with seed 2 (CW
+       at -2.0 MHz on band 1), every depth at least 31.8 dB, response at
+       1 MHz -0.04 dB
 
 Scenarios
 ---------
@@ -388,16 +532,125 @@ no channel has set lock by the epoch 5 ms after the start.
 The scenario ``acq_cold`` runs cold searches of GPS C/A PRNs with
 hand-off. Its results are not part of this page.
 
+Coverage
+--------
+
+``make coverage`` builds the harness with Verilator's line and user
+coverage (``--coverage-line --coverage-user``, objects in
+``build/coverage``), runs the top-level tests of the CI suite on it, merges
+the data of every run with ``verilator_coverage --write`` and converts it
+with ``--write-info``. ``dv/coverage/run_coverage.py`` then counts the line
+points (``DA``) and branch points (``BRDA``) of the files under ``rtl/``,
+leaves out the lines listed in ``dv/coverage/exclusions.txt`` (each with its
+reason), and prints the figures per file and in total. The annotated
+sources are written to ``build/coverage/annotated`` and the missed lines to
+``build/coverage/missed_lines.txt``. The target fails when the line or the
+branch figure is below 90 %, when no data was written, or when a section of
+the report (lines, branches, cover points) is empty. The unit benches are
+not part of these figures.
+
+The cover points of the test plan are the cover properties of
+``dv/coverage/olt_top_cover.sv``, which is bound to ``olt_top`` in the
+coverage build only and sees nothing but the ports. Each is reported hit or
+missed with its count. A missed cover point does not fail the target. The
+harness enables assertions, and with them cover properties, only from the
+fifth cycle after a reset ends, so the reset cases (a reset with bursts
+outstanding and an access in the first cycle after it) have no cover point.
+``reset_hard`` checks both directly and prints the number of bursts
+outstanding at the reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Cover point
+     - Event
+   * - ``cover_apb_refused``
+     - A transfer completed with ``PSLVERR``
+   * - ``cover_apb_stall``
+     - An access phase held at least three cycles
+   * - ``cover_aw_stall``, ``cover_w_stall``
+     - ``AWVALID`` or ``WVALID`` held against a low ready
+   * - ``cover_burst_16``
+     - A write burst of 16 beats
+   * - ``cover_eight_outstanding``
+     - Eight write bursts between address and response
+   * - ``cover_slverr``, ``cover_decerr``
+     - A write response with ``SLVERR`` or ``DECERR``
+   * - ``cover_band_strobes_together``
+     - Both bands strobing in one cycle
+   * - ``cover_band0_strobe_missing``, ``cover_band1_strobe_missing``
+     - A strobe more than 12 cycles after the band's last one
+   * - ``cover_band_strobe_doubled``
+     - A strobe less than 10 cycles after the band's last one
+   * - ``cover_irq_rise``, ``cover_irq_fall``
+     - ``irq_o`` rising and falling
+   * - ``cover_pps_rise``
+     - ``pps_o`` rising
+   * - ``cover_time_mark_edge``
+     - A rising edge on ``time_mark_i``
+
+The figures below were measured on the design of this revision, before the
+RTL rewrite now in progress, and not over the whole CI suite: they come
+from 20 top-level runs, the first seed of ``regs_reset``, ``regs_refused``,
+``regs_w1c``, ``top_track``, ``top_all96``, ``reset_hard``,
+``top_pps_mark``, ``top_notch``, ``top_histogram``, ``acq_busy``,
+``acq_no_free_channel``, ``axi_error_dump``, ``axi_error_meas``,
+``corner_ring_full``, ``reset_soft_track``, ``reset_soft_ring``,
+``reset_soft_acq``, ``top_blank_int`` (blanking the seventh integration, as
+it did then), ``top_memcode_96`` and ``top_int_change``, all of which
+passed. They were merged and reported by
+``dv/coverage/run_coverage.py --skip-run``. No line or branch is excluded;
+an exclusion needs a reason from the RTL, and none has been given yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Target
+     - Result
+   * - Lines of ``rtl/``
+     - 90 %
+     - 97.1 % (3,986 of 4,105)
+   * - Branches of ``rtl/``
+     - 90 %
+     - 95.8 % (4,290 of 4,479)
+   * - Cover points
+     - reported
+     - 12 of 16 hit
+
+The lowest files are ``olt_corr.sv`` (83.1 % of lines), ``olt_acq_replica.sv``
+(84.5 %) and ``olt_shadow.sv`` (87.1 %), and for branches
+``olt_acq_ctrl.sv`` (85.6 %) and ``olt_dma_ring.sv`` (86.0 %). The cover
+points missed were ``cover_aw_stall`` and ``cover_w_stall``, because
+``axi_backpressure`` was not among the runs, and
+``cover_band0_strobe_missing`` and ``cover_band_strobe_doubled``, because no
+test then left out a band-0 strobe or doubled a strobe. ``top_histogram``
+now leaves out three band-0 strobes. The build used for
+these runs counted the first strobe after each reset as doubled (21 hits),
+a fault of the cover point that has since been fixed, so that point counts
+as missed here.
+
 Status
 ------
 
-``make test`` passed in its last run: 17 runs passed, none failed and the
-two seeds of ``top_pps_mark`` failed as a known issue. ``make test_long``
-was not run as a whole. Each of its tests was run on its own with the seed
-given in the suite, and the table above gives those results.
-``top_20ms``, ``top_int_change``, ``top_mixed_ownership`` and
-``top_restart`` ran against the design as built before the last change to
-``rtl/olt.f``, and were not run again after it.
+The suite as listed in ``dv/tests/suite.txt`` has not yet passed as a whole
+in one ``make test``. The tests changed or added with the move of the long
+tests into CI (``regs_reset``, ``top_int_change``, ``top_20ms``,
+``top_notch``, ``top_histogram``, ``top_blank_int``, ``acq_no_free_channel``
+and ``acq_memcode_beside_96``) were run on their own on the design as built
+from this revision, and the table gives those results. The 20 runs of the
+coverage figures above also passed on this revision, on the coverage build.
+These second seeds were run on their own and passed: ``regs_reset`` 2,
+``top_track`` 4, ``corner_epoch_dump`` 2, ``corner_arm_boundary`` 2,
+``top_blank_int`` 2, ``top_mixed_ownership`` 2, ``top_restart`` 2 (in the
+CI run), ``top_fw_loops`` 2, ``top_arm_stop`` 2, ``top_int_change`` 2,
+``acq_handoff_spacing`` 2, ``axi_backpressure`` 1, ``reset_hard`` 5,
+``reset_soft_track`` 2, ``reset_soft_ring`` 2, ``reset_soft_acq`` 2,
+``top_histogram`` 2 and ``top_notch`` 2. Every other status comes from the
+last run named in its row, against the same design unless the row says
+otherwise.
 
 Failures found against the design are listed below.
 
@@ -436,7 +689,8 @@ dump and measurement records are compared bit for bit. Most tests use a
 511-chip memory code at 10.23 Mcps, whose capture takes 1 ms instead of the
 10 ms of a GPS C/A capture. You run the cold-search scenario with
 ``./build/olt_sim --scenario acq_cold --prn 1-8 --cn0 40``; each C/A search
-takes about 7 million cycles, so one PRN runs for about 15 minutes.
+takes about 6.5 million cycles with its 10 ms capture, so eight PRNs run for
+about an hour.
 
 .. list-table::
    :header-rows: 1
@@ -459,28 +713,33 @@ takes about 7 million cycles, so one PRN runs for about 15 minutes.
        fraction against the model, descriptor words against the model's
        hand-off descriptor, first dumps bit for bit with the prompt above
        the very early and very late taps
-     - long
+     - CI
      - Pass, seed 1
    * - ``acq_handoff_spacing``
      - Three searches handing off into pool channels 5, 6 and 7 with
        ``SPACING`` 1, 20 and 40, dumps and one measurement record against
        the model, code phase within half a chip of truth at the epoch
-     - long
+     - CI
      - Pass, seed 1
    * - ``acq_no_free_channel``
      - The only pooled channel is tracking: hand-off failure status,
        ``HANDOFF_FAIL`` and ``ACQ_DONE``, ``irq_o``, result registers
        against the model, the tracking channel undisturbed
-     - long
-     - Failed once on a test bug (the run ended after one of the two dumps
-       it checks); lengthened by 1 ms and not run again
+     - CI
+     - Pass, seed 1, 1,122,872 cycles
    * - ``acq_memcode_beside_96``
      - A memory-code search while 96 memory-code channels read the code
        SRAM: search result against the model and every channel's dumps
-     - long
-     - Not run to completion
+     - CI
+     - Pass, seed 1, 1,059,023 cycles, 192 dump records matched
    * - ``acq_cold`` scenario
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking
-     - none
-     - Not run to completion (one PRN reached 4.8 million cycles)
+       (``make acq_cold_scenario``)
+     - Long
+     - Not run to completion. In a run of ``--prn 1-8 --cn0 40`` the first
+       search found PRN 1 within 0.038 chip and 71 Hz of truth in
+       1,723,878 search cycles and handed it to channel 0, but the run
+       stopped being useful there: the testbench then reported a capture
+       starting before the command, a check since relaxed (see
+       ``doc/known_issues.rst``)
 

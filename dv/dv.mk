@@ -11,8 +11,16 @@ MODEL_HDRS   := $(wildcard dv/model/*.h)
 SELFTEST_SRCS := dv/tb/selftest.cpp dv/tb/env.cpp dv/tb/apb_driver.cpp dv/tb/axi_memory.cpp
 RTL_SRCS     := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 
-SIM_CFLAGS := -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
-SIM_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+# Design threads; set SIM_THREADS=2 where a core is spare beside each test job
+SIM_THREADS ?= 1
+SIM_THREAD_FLAGS := $(if $(filter-out 1,$(SIM_THREADS)),--threads $(SIM_THREADS) --threads-dpi none)
+
+# Rebuild when the thread count changes
+SIM_CONFIG := threads=$(SIM_THREADS)
+$(shell mkdir -p $(SIM_DIR) && (echo '$(SIM_CONFIG)' | cmp -s - $(SIM_DIR)/config || echo '$(SIM_CONFIG)' > $(SIM_DIR)/config))
+
+SIM_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
+SIM_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique $(SIM_THREAD_FLAGS) \
   -Wno-fatal -Wno-lint -Wno-style --output-groups 0 --top-module tb_top -Mdir $(SIM_DIR)/obj -o olt_sim \
   -CFLAGS "$(SIM_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 
@@ -20,7 +28,7 @@ SIM_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial uni
 
 sim: $(SIM_BIN)
 
-$(SIM_BIN): $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS) dv/tb/tb_top.sv $(RTL_SRCS)
+$(SIM_BIN): $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS) dv/tb/tb_top.sv $(RTL_SRCS) $(SIM_DIR)/config
 	@if [ ! -f $(SIM_FLIST) ]; then \
 	  echo "sim: $(SIM_FLIST) does not exist, the top level does not elaborate yet"; exit 1; fi
 	@mkdir -p $(SIM_DIR)
@@ -54,7 +62,43 @@ $(SIM_DIR)/olt_sim_model: $(MODEL_SIM_SRCS) $(TB_HDRS) $(MODEL_HDRS)
 .PHONY: sim_model
 sim_model: $(SIM_DIR)/olt_sim_model
 
-# Tests too long for the CI budget, run on demand
-.PHONY: test_long
+# Parallel test runs, read by dv/run_tests.py from the environment
+TEST_JOBS ?= 2
+export TEST_JOBS
+
+# Runs too long for the CI budget, on demand
+.PHONY: test_long acq_cold_scenario
 test_long:
-	@python3 dv/run_tests.py --build $(BUILD) --suite suite_long.txt --seed $(SEED) --wall-limit 3600
+	@python3 dv/run_tests.py --build $(BUILD) --suite suite_long.txt --wall-limit 14400
+
+acq_cold_scenario: $(SIM_BIN)
+	$(SIM_BIN) --scenario acq_cold --prn 1-8 --cn0 40 --seed $(SEED)
+
+# Coverage build of the harness: line and branch points of the RTL and the cover properties
+COV_DIR := $(BUILD)/coverage
+COV_BIN := $(COV_DIR)/olt_sim
+COV_VFLAGS := $(subst -Mdir $(SIM_DIR)/obj,-Mdir $(COV_DIR)/obj,$(SIM_VFLAGS)) --coverage-line --coverage-user
+
+COV_POINTS := dv/coverage/olt_top_cover.sv
+
+$(COV_BIN): $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS) dv/tb/tb_top.sv $(COV_POINTS) $(RTL_SRCS) $(SIM_DIR)/config
+	@mkdir -p $(COV_DIR)
+	@echo "coverage: verilating olt_top with line, branch and user coverage"
+	$(VERILATOR) $(COV_VFLAGS) -f $(SIM_FLIST) dv/tb/tb_top.sv $(COV_POINTS) \
+	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(COV_DIR)/build.log 2>&1 || \
+	  { tail -n 40 $(COV_DIR)/build.log; exit 1; }
+	cp $(COV_DIR)/obj/olt_sim $(COV_BIN)
+
+.PHONY: sim_coverage
+sim_coverage: $(COV_BIN)
+
+# Short top-level tests of the tracking engine, the catching test of its mutants
+TRACK_TESTS := top_go96 top_arm96 top_stop_go top_epoch_idle corner_arm_boundary top_memcode_start top_track
+.PHONY: track_test track_test_build
+track_test_build: $(SIM_BIN)
+
+track_test: $(SIM_BIN)
+	@set -e; for t in $(TRACK_TESTS); do \
+	  echo "track_test: $$t seed $(SEED)"; \
+	  $(SIM_BIN) --test $$t --seed $(if $(filter top_track,$$t),3,$(SEED)); \
+	done

@@ -27,23 +27,40 @@ def read_suite(path):
     return tests
 
 
-def command_for(test, seed, build):
+def command_for(test, seed, build, sim, coverage_dir):
     if test["kind"] == "top":
-        return [os.path.join(build, "olt_sim"), "--test", test["name"], "--seed", str(seed)]
+        command = [sim, "--test", test["name"], "--seed", str(seed)]
+        if coverage_dir:
+            command += ["--coverage", os.path.join(coverage_dir, f"{test['name']}_{seed}.dat")]
+        return command
     return ["make", "--no-print-directory", f"BUILD={build}", test["name"], f"SEED={seed}"]
+
+
+def cycle_limits(sim):
+    """Cycle limit of every top-level test, used to start the longest runs first."""
+    try:
+        listing = subprocess.run([sim, "--list"], capture_output=True, text=True, timeout=60).stdout
+    except OSError:
+        return {}
+    limits = {}
+    for line in listing.splitlines():
+        fields = line.split()
+        if len(fields) >= 3 and fields[0] == "test" and fields[2].isdigit():
+            limits[fields[1]] = int(fields[2])
+    return limits
 
 
 def seed_text(seed):
     return ",".join(str(s) for s in seed) if isinstance(seed, tuple) else str(seed)
 
 
-def run_one(test, seed, build, log_dir, wall_limit):
+def run_one(test, seed, build, log_dir, wall_limit, sim, coverage_dir):
     log_path = os.path.join(log_dir, f"{test['name']}_{seed_text(seed).replace(',', '_')}.log")
     begin = time.time()
     status = "pass"
     with open(log_path, "w") as log:
         for one in seed if isinstance(seed, tuple) else (seed,):
-            command = command_for(test, one, build)
+            command = command_for(test, one, build, sim, coverage_dir)
             if test["kind"] == "top" and not os.path.exists(command[0]):
                 log.write(f"{command[0]} does not exist\n")
                 return "cannot run", time.time() - begin, log_path
@@ -63,10 +80,10 @@ def run_one(test, seed, build, log_dir, wall_limit):
     return status, time.time() - begin, log_path
 
 
-def build_sim(build):
-    print("run_tests: building the harness (make sim)", flush=True)
+def build_sim(build, target):
+    print(f"run_tests: building the harness (make {target})", flush=True)
     begin = time.time()
-    result = subprocess.run(["make", "--no-print-directory", f"BUILD={build}", "sim"], cwd=ROOT)
+    result = subprocess.run(["make", "--no-print-directory", f"BUILD={build}", target], cwd=ROOT)
     print(f"run_tests: build {'done' if result.returncode == 0 else 'FAILED'} in {time.time() - begin:.0f} s",
           flush=True)
     return result.returncode == 0
@@ -83,13 +100,34 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--test")
     parser.add_argument("--seed", type=int, default=None)
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_JOBS") or 2),
+                        help="parallel runs, default TEST_JOBS or 2")
     parser.add_argument("--suite", default="suite.txt", help="suite file in dv/tests")
-    parser.add_argument("--wall-limit", type=int, default=900, help="seconds allowed for one run")
+    parser.add_argument("--wall-limit", type=int, default=900,
+                        help="seconds allowed for one run, raised for long top-level runs to their cycle limit "
+                             "at 2,000 cycles per second")
+    parser.add_argument("--sim-target", default="sim", help="make target that builds the harness")
+    parser.add_argument("--sim", help="harness binary, default BUILD/olt_sim")
+    parser.add_argument("--coverage-dir", help="write each top-level run's coverage file here")
+    parser.add_argument("--top-only", action="store_true", help="run the top-level tests only")
+    parser.add_argument("--log-dir", help="log folder, default BUILD/sim/logs")
     args = parser.parse_args()
     build = os.path.abspath(os.path.join(ROOT, args.build))
-    log_dir = os.path.join(build, "sim", "logs")
+
+    # COVERAGE=1 runs the top-level tests on the coverage build and keeps their data for make coverage
+    if os.environ.get("COVERAGE") == "1" and not args.sim:
+        args.sim_target = "sim_coverage"
+        args.sim = os.path.join(build, "coverage", "olt_sim")
+        args.coverage_dir = os.path.join(build, "coverage", "data")
+        if not args.test and os.path.isdir(args.coverage_dir):
+            for name in os.listdir(args.coverage_dir):
+                os.remove(os.path.join(args.coverage_dir, name))
+    sim = os.path.abspath(args.sim) if args.sim else os.path.join(build, "olt_sim")
+    log_dir = os.path.abspath(args.log_dir) if args.log_dir else os.path.join(build, "sim", "logs")
     os.makedirs(log_dir, exist_ok=True)
+    coverage_dir = os.path.abspath(args.coverage_dir) if args.coverage_dir else None
+    if coverage_dir:
+        os.makedirs(coverage_dir, exist_ok=True)
 
     suite = read_suite(os.path.join(SUITES, args.suite))
     if args.test:
@@ -105,16 +143,29 @@ def main():
         suite = [test]
 
     # Seeds of one make target share its build products, so they run in turn in one job
+    if args.top_only:
+        suite = [test for test in suite if test["kind"] == "top"]
     jobs = [(test, seed) for test in suite if test["kind"] == "top" for seed in test["seeds"]]
     jobs += [(test, tuple(test["seeds"])) for test in suite if test["kind"] == "make"]
     if any(test["kind"] == "top" for test, _ in jobs):
-        build_sim(build)
+        build_sim(build, args.sim_target)
+
+    # Start the make targets, which build their own benches, then the longest top-level runs
+    limits = cycle_limits(sim)
+    order = sorted(range(len(jobs)), key=lambda k: (jobs[k][0]["kind"] == "top",
+                                                     -limits.get(jobs[k][0]["name"], 0), k))
+    jobs = [jobs[k] for k in order]
 
     print(f"run_tests: {len(jobs)} runs on {args.jobs} workers", flush=True)
     results = []
     begin = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, test, seed, build, log_dir, args.wall_limit): (test, seed) for test, seed in jobs}
+        # The cycle watchdog decides a top-level run; the wall limit only catches a hung process
+        def wall_limit(test):
+            return max(args.wall_limit, limits.get(test["name"], 0) // 2000)
+
+        futures = {pool.submit(run_one, test, seed, build, log_dir, wall_limit(test), sim, coverage_dir): (test, seed)
+                   for test, seed in jobs}
         for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
             test, seed = futures[future]
             status, seconds, log_path = future.result()

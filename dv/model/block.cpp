@@ -23,6 +23,8 @@ void Block::reset() {
   merge_frames_.clear();
   for (auto& m : merge_to_dump_) m.clear();
   latch_held_ = false;
+  track_resets_.clear();
+  optional_dump_records.clear();
   epoch_start_reg_ = 0;
   epoch_period_reg_ = 40000000;
   epoch_enable_reg_ = false;
@@ -51,6 +53,10 @@ uint64_t Block::control_frame(int c, uint64_t cycle) const {
   return time_.first_frame_at_or_after(cycle + kCtrlLatency, c % kNumSlots);
 }
 
+uint64_t Block::read_stage_cycle(int c, uint64_t frame) const {
+  return time_.frame0_cycle() + kCyclesPerFrame * frame + kFrameLatency + static_cast<uint64_t>(c % kNumSlots);
+}
+
 // The frame's raw sample reaches the front end 12 cycles after its band-0
 // strobe, and a write completing in that cycle or earlier applies to it.
 uint64_t Block::front_end_frame(uint64_t cycle) const {
@@ -66,6 +72,8 @@ Block::GoResult Block::go(int c, uint64_t cycle) {
   uint64_t frame = control_frame(c, cycle);
   Descriptor desc = shadow_[c];
   uint64_t start = desc.start.start_at_count ? desc.start.start_count : frame + kStartLeadMin;
+
+  // Decide the late start at the take; the register view follows at the load, within kStartLoadCycles
   if (desc.start.start_at_count && start < frame + kStartLeadMin) {
     late[c] = true;
     return GoResult::kLate;
@@ -99,6 +107,16 @@ bool Block::arm(int c, uint64_t cycle) {
 }
 
 void Block::track_soft_reset(uint64_t cycle) {
+  track_resets_.push_back(cycle);
+
+  // Reclassify records already produced, for a model running behind the design
+  std::deque<DumpRecord> kept;
+  for (const DumpRecord& record : dump_records) {
+    DumpFate fate = dump_fate(read_stage_cycle(record.channel, record.count));
+    if (fate == DumpFate::kKept) kept.push_back(record);
+    if (fate == DumpFate::kOptional) optional_dump_records.push_back(record);
+  }
+  dump_records.swap(kept);
   for (int c = 0; c < kNumChannels; ++c) {
     control_[c].emplace(control_frame(c, cycle), Control{3, Descriptor(), 0});
     running_[c] = false;
@@ -196,6 +214,25 @@ bool Block::apb_write(uint64_t cycle, uint32_t addr, uint32_t data) {
   return true;
 }
 
+// A tracking soft reset whose write completes in cycle W kills the read stages from W - 4 for its
+// length, so a dump whose last sample's read stage is at or before W - kSoftResetKeep produces its
+// record and a later one does not. No dump is left to chance.
+Block::DumpFate Block::dump_fate(uint64_t read_stage) const {
+  for (uint64_t reset : track_resets_) {
+    if (read_stage + kSoftResetKeep > reset && read_stage <= reset + kSoftResetCycles) return DumpFate::kDiscarded;
+  }
+  return DumpFate::kKept;
+}
+
+// Updates of dumps handed over before a tracking soft reset, and those waiting in the channels,
+// never merge after it
+bool Block::update_discarded(uint64_t dump_stage, uint64_t merge_stage) const {
+  for (uint64_t reset : track_resets_) {
+    if (dump_stage < reset && reset <= merge_stage) return true;
+  }
+  return false;
+}
+
 void Block::set_merge_frame(int c, uint64_t dump_count, uint64_t merge_frame) {
   merge_frames_[{c, dump_count}] = merge_frame;
 }
@@ -262,11 +299,19 @@ void Block::process_samples(uint64_t count, const std::array<Sample, kNumBands>&
     }
 
     // Run the loop engine and schedule the update
-    if (r.dumped) {
+    uint64_t dump_stage = read_stage_cycle(c, count);
+    DumpFate fate = r.dumped ? dump_fate(dump_stage) : DumpFate::kKept;
+    if (r.dumped && fate != DumpFate::kDiscarded) {
       dumps.push_back(r.dump);
       LoopOutput out = loop_.process(r.dump);
-      dump_records.push_back(out.record);
-      if (dump_ring.offer()) dump_ring_written.push_back(out.record);
+
+      // Offer only records that are sure to be written to the ring
+      if (fate == DumpFate::kOptional) {
+        optional_dump_records.push_back(out.record);
+      } else {
+        dump_records.push_back(out.record);
+        if (dump_ring.offer()) dump_ring_written.push_back(out.record);
+      }
       uint64_t merge = count + static_cast<uint64_t>(options_.merge_delay_frames);
       auto probed = merge_frames_.find({c, r.dump.count});
       if (probed != merge_frames_.end()) {
@@ -274,8 +319,10 @@ void Block::process_samples(uint64_t count, const std::array<Sample, kNumBands>&
         merge_frames_.erase(probed);
       }
       if (merge < count + 1 || kCyclesPerFrame * (merge + 1 - count) > 1200) ++merge_bound_violations;
-      merges[merge] = r.dump.count;
-      ch.post_update(out.update, merge);
+      if (!update_discarded(dump_stage, read_stage_cycle(c, merge))) {
+        merges[merge] = r.dump.count;
+        ch.post_update(out.update, merge);
+      }
     }
   }
 

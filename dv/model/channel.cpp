@@ -199,6 +199,12 @@ Channel::Result Channel::step(uint64_t count, const Sample& sample, bool epoch) 
   int32_t carr_rate_before = carr_rate_;
   uint32_t code_rate_before = code_rate_;
   auto due_end = pending_.upper_bound(count);
+
+  // Drop updates that meet a waiting channel whole, lock and C/N0 included
+  if (state_ != ChannelState::kActive) {
+    pending_.erase(pending_.begin(), due_end);
+    return r;
+  }
   for (auto it = pending_.begin(); it != due_end; ++it) {
     const Update& u = it->second;
     lock_ = u.lock;
@@ -210,7 +216,6 @@ Channel::Result Channel::step(uint64_t count, const Sample& sample, bool epoch) 
   pending_.erase(pending_.begin(), due_end);
   if (options_->merge_rate_for_taps) code_rate_taps = code_rate_;
 
-  if (state_ != ChannelState::kActive) return r;
   r.correlated = true;
 
   // Latch the measurement entry
@@ -310,6 +315,7 @@ Channel::Result Channel::step(uint64_t count, const Sample& sample, bool epoch) 
           code_gen_ = (code_gen_ + 1) & 0xF;
         }
         armed_ = false;
+        last_commit_ = count;
       }
     } else {
       epoch_count_ = next & 0x1F;

@@ -28,6 +28,25 @@ constexpr uint32_t kMaxCodeRate = 0x428F5C28u;
 constexpr int kStartLeadMin = 128;
 constexpr int kFrameLatency = 24;
 constexpr int kCtrlLatency = 2;
+
+// Descriptor rows are cleared one per bank and cycle after reset, so accesses wait this long
+constexpr int kDescriptorClearCycles = 48;
+
+// A start's fields load at most this many cycles after the read stage that took GO. START_COUNT
+// reads S, and a refused late start reads idle with CH_LATE set, by then.
+constexpr int kStartLoadCycles = 200;
+
+// ARM stays set until the loop engine has taken the dump that ends the committed integration,
+// which is at most this many cycles after that sample's read stage (96 queued dumps at 8 cycles)
+constexpr int kArmClearCycles = 800;
+// A dump whose last sample's read stage is at or before cycle W - kSoftResetKeep of a tracking soft
+// reset whose write completes in cycle W produces its record
+constexpr int kSoftResetKeep = 5;
+constexpr int kSoftResetCycles = 12;
+
+// The loop engine sends an update at most this many cycles after it took the dump
+constexpr int kLoopUpdateCycles = 150;
+
 constexpr int kCyclesPerFrame = 12;
 constexpr int kCodeWords = 16384;
 constexpr int kPrimarySlotWords = 320;
@@ -485,7 +504,11 @@ class Channel {
   void start(const Descriptor& desc, uint64_t start_sample);
   void stop();
   void arm(const UpdateGroup& update, uint64_t first_boundary_frame);
+  // The lane's armed flag, which clears at the boundary; the ARM register bit follows it
+  // within kArmClearCycles
   bool armed() const { return armed_; }
+  static constexpr uint64_t kNoCommit = ~0ull;
+  uint64_t last_commit() const { return last_commit_; }  // last sample of the integration before it
   void post_update(const Update& update, uint64_t merge_frame);
   void clear_pending() { pending_.clear(); }
 
@@ -537,6 +560,7 @@ class Channel {
   UpdateGroup armed_group_;
   bool armed_ = false;
   uint64_t arm_frame_ = 0;
+  uint64_t last_commit_ = kNoCommit;
   uint64_t start_sample_ = 0;
 
   uint32_t theta_ = 0;
@@ -928,6 +952,12 @@ class Block {
   // Hand-off start: writes the descriptor and starts it as GO does
   GoResult handoff(int c, const Descriptor& desc, uint64_t cycle);
   uint64_t control_frame(int c, uint64_t cycle) const;           // frame a control write reaches
+  uint64_t read_stage_cycle(int c, uint64_t frame) const;        // cycle of channel c's read stage for a frame
+  // Cycles by which a register read must see a start's load and a commit's ARM clear
+  uint64_t start_load_deadline(int c, uint64_t take_frame) const {
+    return read_stage_cycle(c, take_frame) + kStartLoadCycles;
+  }
+  uint64_t arm_clear_deadline(int c, uint64_t boundary) const { return read_stage_cycle(c, boundary) + kArmClearCycles; }
   uint64_t front_end_frame(uint64_t cycle) const;                // first frame a front-end write applies to
 
   void set_epoch(uint64_t start, uint64_t period, bool enable) { time_.set_epoch(start, period, enable); }
@@ -950,6 +980,9 @@ class Block {
   // meas_records are in epoch order.
   std::deque<Dump> dumps;
   std::deque<DumpRecord> dump_records;
+  // Records of dumps that a tracking soft reset met on their way to the loop engine; each may be
+  // written or discarded
+  std::deque<DumpRecord> optional_dump_records;
   std::deque<MeasRecord> meas_records;
   std::vector<LatencyEvent> latencies;
   uint32_t epoch_sequence = 0;
@@ -984,6 +1017,10 @@ class Block {
   std::vector<FrontEnd> front_end_view_;
   std::array<std::multimap<uint64_t, std::pair<uint32_t, uint32_t>>, kNumBands> front_end_writes_{};
   bool latch_held_ = false;
+  std::vector<uint64_t> track_resets_;  // completion cycles of tracking soft reset writes
+  enum class DumpFate { kKept, kOptional, kDiscarded };
+  DumpFate dump_fate(uint64_t read_stage) const;
+  bool update_discarded(uint64_t dump_stage, uint64_t merge_stage) const;
   uint64_t epoch_start_reg_ = 0;
   uint64_t epoch_period_reg_ = 40000000;
   bool epoch_enable_reg_ = false;

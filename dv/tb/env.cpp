@@ -47,16 +47,19 @@ void Env::tick() {
     throw WatchdogExpired("cycle limit reached");
   }
 
-  if (progress_interval && cycle_ % progress_interval == 0) {
-    std::printf("[%llu] progress %s\n", (unsigned long long)cycle_, progress_label.c_str());
-    std::fflush(stdout);
+  if (progress_interval && cycle_ >= next_progress_) {
+    if (cycle_ % progress_interval == 0) {
+      std::printf("[%llu] progress %s\n", (unsigned long long)cycle_, progress_label.c_str());
+      std::fflush(stdout);
+    }
+    next_progress_ = (cycle_ / progress_interval + 1) * progress_interval;
   }
 }
 
 void Env::run(uint64_t cycles) {
   for (uint64_t i = 0; i < cycles; i++) {
     tick();
-    if (background && !in_background_) {
+    if (cycle_ >= background_due && background && !in_background_) {
       in_background_ = true;
       background();
       in_background_ = false;

@@ -70,8 +70,9 @@ class Env {
   void run(uint64_t cycles);
   bool run_until(const std::function<bool()>& done, uint64_t max_cycles);
 
-  // Background work such as ring draining, never re-entered
+  // Background work such as ring draining, never re-entered, run from the cycle it asks for
   std::function<void()> background;
+  uint64_t background_due = 0;
   uint64_t progress_interval = 200000;
   std::string progress_label;
 
@@ -81,6 +82,7 @@ class Env {
   std::vector<Agent*> agents_;
   uint64_t cycle_ = 0;
   uint64_t limit_ = 1000000;
+  uint64_t next_progress_ = 0;
   bool in_background_ = false;
   std::string design_error_;
 };

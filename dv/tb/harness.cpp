@@ -2,6 +2,7 @@
 
 #include "harness.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "regmap.h"
@@ -30,13 +31,7 @@ Harness::Harness(Bench& bench, Log& log_in, uint64_t seed, const GeneratorConfig
   env.add(axi);
   env.add(probe);
   for (int c = 0; c < kNumChannels; c++) channels.emplace_back(c, &code_memory, &options);
-  env.background = [this] {
-    if (!drain_paused && env.cycle() - last_drain_ >= drain_interval) drain_rings();
-    if (time_on_) {
-      uint64_t frame = current_frame();
-      if (frame > model_lag) advance_model(frame - model_lag);
-    }
-  };
+  env.background = [this] { background_turn(); };
 
   // Record when each measurement record's last response returns
   axi.on_response = [this](const AxiBurst& burst) {
@@ -44,6 +39,34 @@ Harness::Harness(Bench& bench, Log& log_in, uint64_t seed, const GeneratorConfig
     uint64_t index = (burst.addr - meas_ring.base) / meas_ring.record_bytes;
     if (index < meas_ring.size) meas_last_response_[index] = burst.b_cycle;
   };
+}
+
+void Harness::background_turn() {
+  if (!drain_paused && env.cycle() - last_drain_ >= drain_interval) drain_rings();
+  if (time_on_) {
+    notify_frames();
+    uint64_t frame = current_frame();
+    if (frame > model_lag) advance_model(frame - model_lag);
+  }
+
+  // Come back with the next sample, or earlier when the drain falls due
+  uint64_t due = env.cycle() + 12;
+  if (!drain_paused) due = std::min(due, last_drain_ + drain_interval);
+  env.background_due = due;
+}
+
+void Harness::notify_frames() {
+  if (frame_listeners.empty()) {
+    frames_notified_ = source.frames_sent();
+    return;
+  }
+  auto& frames = source.frames;
+  size_t first = frames.size();
+  while (first > 0 && frames[first - 1].count >= frames_notified_) first--;
+  for (size_t k = first; k < frames.size(); k++) {
+    for (auto& listener : frame_listeners) listener(frames[k]);
+    frames_notified_ = frames[k].count + 1;
+  }
 }
 
 void Harness::hard_reset(int cycles) {
@@ -184,6 +207,8 @@ bool Harness::go_recorded(int c, uint64_t done) {
     }
   } else {
     control.start_sample = frame + kStartLeadMin;
+    // START_COUNT holds S once the start has loaded, within the load bound of the take
+    while (env.cycle() < read_stage(frame, slot) + olt_model::kStartLoadCycles) env.tick();
     uint64_t low = apb.read(regmap::desc(c, 0x34));
     uint64_t high = apb.read(regmap::desc(c, 0x38));
     uint64_t readback = low | (high << 32);
@@ -274,14 +299,15 @@ void Harness::model_frame_step(uint64_t count) {
       expected_dumps[c].push_back(output.record);
       uint64_t merge = merge_frame_for(c, count);
       bool may_vanish = count >= discard_lo && count <= discard_hi;
-      if (merge == 0 && may_vanish) {
+      bool merge_optional = may_vanish || (count >= no_merge_lo && count <= no_merge_hi);
+      if (merge == 0 && merge_optional) {
         merge = count + 100;
       } else if (merge == 0) {
         log.error("channel %d: no merge within %llu frames of the dump at %llu", c,
                   (unsigned long long)(model_lag - 4), (unsigned long long)count);
         merge = count + 100;
       }
-      if (!may_vanish) latency.add(merge + 1 - count);
+      if (!merge_optional) latency.add(merge + 1 - count);
       channel.post_update(output.update, merge);
       compare_dumps(c);
     }
@@ -309,6 +335,7 @@ void Harness::model_frame_step(uint64_t count) {
 }
 
 void Harness::advance_model(uint64_t up_to_frame) {
+  notify_frames();
   while (model_frame <= up_to_frame && !source.frames.empty()) {
     model_frame_step(model_frame);
     model_frame++;
@@ -402,9 +429,11 @@ void Harness::prune_discarded() {
 }
 
 void Harness::stop_model_channels(uint64_t cycle) {
+  // The reset kills every read stage from SoftResetKeep - 1 cycles before its write completes
+  uint64_t first_killed = cycle - (kSoftResetKeep - 1);
   loop_reset_frame_ = first_frame_at_or_after(cycle + kCtrlLatency, 0);
   for (int c = 0; c < kNumChannels; c++) {
-    uint64_t frame = first_frame_at_or_after(cycle + kCtrlLatency, c % kNumSlots);
+    uint64_t frame = first_frame_at_or_after(first_killed, c % kNumSlots);
     control_[c].emplace(frame, Control{Control::kStop, shadow[c], 0});
   }
 }
@@ -427,6 +456,7 @@ void Harness::restart_model() {
   meas_last_response_.clear();
   source.frames.clear();
   source.reset_frames();
+  frames_notified_ = 0;
   time_on_ = false;
   epoch_on_ = false;
   epoch_sequence_ = 0;

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -101,6 +102,9 @@ class Harness {
   uint64_t drain_interval = 4096;
   bool drain_paused = false;
 
+  // Called once for every frame the sample source has sent, in order, ahead of the model
+  std::vector<std::function<void(const SampleSource::Frame&)>> frame_listeners;
+
   // Front-end register write, mirrored into the model from the first frame it applies to
   void write_front_end(int band, uint32_t offset, uint32_t value);
 
@@ -138,6 +142,9 @@ class Harness {
   // Dumps near a reset may be discarded; those in this frame window are not required
   uint64_t discard_lo = 1;
   uint64_t discard_hi = 0;
+  // Dumps of these frames produce records but may meet a stopped channel, so their update never merges
+  uint64_t no_merge_lo = 1;
+  uint64_t no_merge_hi = 0;
   uint64_t discarded = 0;
   void prune_discarded();
 
@@ -165,6 +172,9 @@ class Harness {
   std::map<uint64_t, uint64_t> meas_last_response_;  // record index to cycle
   std::array<std::multimap<uint64_t, std::pair<uint32_t, uint32_t>>, 2> front_end_writes_;
 
+  uint64_t frames_notified_ = 0;
+  void background_turn();
+  void notify_frames();
   void advance_model(uint64_t up_to_frame);
   void model_frame_step(uint64_t count);
   uint64_t merge_frame_for(int c, uint64_t dump_count);

@@ -59,30 +59,19 @@ AcqSearch ca_search(int prn) {
 
 AcqBench::AcqBench(Harness& harness, const AcqSearch& capture)
     : harness_(harness), capture_(capture), search_(capture), front_end_(capture.config.band ? 1 : 0) {
-  std::function<void()> previous = harness_.env.background;
-  harness_.env.background = [this, previous] {
-    observe();
-    if (previous) previous();
-  };
+  harness_.frame_listeners.push_back([this](const SampleSource::Frame& frame) { observe(frame); });
 }
 
-void AcqBench::observe() {
-  if (!harness_.source.started()) return;
-  auto& frames = harness_.source.frames;
-  size_t first = frames.size();
-  while (first > 0 && frames[first - 1].count >= next_frame_) first--;
-  int band = capture_.config.band ? 1 : 0;
-  for (size_t k = first; k < frames.size(); k++) {
-    const SampleSource::Frame& frame = frames[k];
-    if (frame.count != next_frame_) {
-      harness_.log.error("acquisition bench: frame %llu follows %llu", (unsigned long long)frame.count,
-                         (unsigned long long)next_frame_);
-    }
-    Sample sample = front_end_.process(frame.raw[band], frame.present[band], frame.count);
-    AcqResampler::Output out = resampler_.step(frame.count, sample, capture_.config);
-    if (recording_ && out.valid) outputs_.push_back(out);
-    next_frame_ = frame.count + 1;
+void AcqBench::observe(const SampleSource::Frame& frame) {
+  if (frame.count != next_frame_) {
+    harness_.log.error("acquisition bench: frame %llu follows %llu", (unsigned long long)frame.count,
+                       (unsigned long long)next_frame_);
   }
+  int band = capture_.config.band ? 1 : 0;
+  Sample sample = front_end_.process(frame.raw[band], frame.present[band], frame.count);
+  AcqResampler::Output out = resampler_.step(frame.count, sample, capture_.config);
+  if (recording_ && out.valid) outputs_.push_back(out);
+  next_frame_ = frame.count + 1;
 }
 
 void AcqBench::write_capture_config() {
@@ -216,7 +205,11 @@ void AcqBench::check(AcqOutcome& outcome) {
   }
   harness_.log.info("capture at frame %llu, %d period boundaries after the command", (unsigned long long)c0,
                     boundaries);
-  if (c0 < start_frame_) harness_.log.error("capture begins before the command");
+  // The capture's first output sample may have opened before the command, but must close after it
+  if (first + 1 < outputs_.size() && outputs_[first + 1].first_count <= start_frame_) {
+    harness_.log.error("capture's first output sample closed at frame %llu, before the command at %llu",
+                       (unsigned long long)(outputs_[first + 1].first_count - 1), (unsigned long long)start_frame_);
+  }
   if (outputs_[first].first_frac != f0) {
     harness_.log.error("CAPTURE_FRAC 0x%08x, model 0x%08x", f0, outputs_[first].first_frac);
   }

@@ -60,7 +60,7 @@ class AcqBench {
   std::vector<olt_model::AcqResampler::Output> outputs_;
   uint64_t start_frame_ = 0;
 
-  void observe();
+  void observe(const SampleSource::Frame& frame);
   void check_handoff(AcqOutcome& outcome);
 };
 

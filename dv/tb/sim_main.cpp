@@ -10,6 +10,9 @@
 #include "model_bench.h"
 #else
 #include "dut_bench.h"
+#if defined(VM_COVERAGE) && VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #endif
 #include "tests.h"
 
@@ -19,6 +22,7 @@ void usage() {
   std::printf("usage: olt_sim --test NAME [--seed N]\n");
   std::printf("       olt_sim --scenario NAME [--sats N] [--ms T] [--seed N] [--prn A-B] [--cn0 DB]\n");
   std::printf("               [--cw-offset HZ] [--pulse-duty D] [--latency CYCLES]\n");
+  std::printf("       olt_sim ... [--coverage FILE]   (coverage build only)\n");
   std::printf("       olt_sim --list\n");
 }
 
@@ -27,6 +31,7 @@ void usage() {
 int main(int argc, char** argv) {
   RunOptions options;
   std::string test;
+  std::string coverage_file;
   bool list = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
@@ -49,6 +54,7 @@ int main(int argc, char** argv) {
     else if (arg == "--latency") options.latency = std::atoi(value().c_str());
     else if (arg == "--list") list = true;
     else if (arg == "--max-errors") options.max_errors = std::atoi(value().c_str());
+    else if (arg == "--coverage") coverage_file = value();
     else if (arg.rfind("+verilator", 0) == 0) continue;
     else {
       std::printf("olt_sim: unknown argument %s\n", arg.c_str());
@@ -58,9 +64,10 @@ int main(int argc, char** argv) {
   }
 
   if (list) {
-    for (const TestCase& t : all_tests()) std::printf("test     %-24s %s\n", t.name.c_str(), t.summary.c_str());
+    for (const TestCase& t : all_tests())
+      std::printf("test     %-24s %9llu  %s\n", t.name.c_str(), (unsigned long long)t.cycle_limit, t.summary.c_str());
     for (const TestCase& t : all_scenarios())
-      std::printf("scenario %-24s %s\n", t.name.c_str(), t.summary.c_str());
+      std::printf("scenario %-24s %9llu  %s\n", t.name.c_str(), (unsigned long long)t.cycle_limit, t.summary.c_str());
     return 0;
   }
 
@@ -114,6 +121,18 @@ int main(int argc, char** argv) {
   bool pass = completed && log.errors() == 0;
   std::printf("olt_sim: %llu cycles in %.1f s (%.0f cycles/s)\n", (unsigned long long)harness.env.cycle(),
               seconds, harness.env.cycle() / (seconds > 0 ? seconds : 1));
+#if defined(VM_COVERAGE) && VM_COVERAGE && !defined(OLT_MODEL_BENCH)
+  // Write the design's coverage counters, passed or failed, for make coverage
+  if (!coverage_file.empty()) {
+    Verilated::threadContextp()->coveragep()->write(coverage_file.c_str());
+    std::printf("olt_sim: coverage written to %s\n", coverage_file.c_str());
+  }
+#else
+  if (!coverage_file.empty()) {
+    std::printf("olt_sim: --coverage needs the coverage build (make coverage)\n");
+    pass = false;
+  }
+#endif
   std::printf("RESULT %s %s (%d errors)\n", name.c_str(), pass ? "PASS" : "FAIL", log.errors());
   return pass ? 0 : 1;
 }

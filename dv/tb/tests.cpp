@@ -21,6 +21,7 @@ const std::vector<TestCase>& all_tests() {
     register_frontend_tests(tests);
     register_time_tests(tests);
     register_acq_tests(tests);
+    register_storage_tests(tests);
   }
   return tests;
 }

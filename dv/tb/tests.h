@@ -33,6 +33,7 @@ struct TestCase {
 // Every named test and scenario
 const std::vector<TestCase>& all_tests();
 const std::vector<TestCase>& all_scenarios();
+void register_storage_tests(std::vector<TestCase>& tests);
 
 // Shared steps
 void bring_up(Harness& harness, bool rings = true);

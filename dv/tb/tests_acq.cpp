@@ -246,7 +246,8 @@ void test_memcode_beside_96(Harness& harness, const RunOptions& options) {
   harness.enable_time_base();
 
   // Every channel enters a new code word on the same frame
-  uint64_t start = harness.current_frame() + 1000;
+  // Writing 96 descriptors takes about 970 frames
+  uint64_t start = harness.current_frame() + 1600;
   for (int c = 0; c < 96; c++) {
     Descriptor desc = harness.generator.descriptor_for(sats[c % 47], start, c % 47);
     desc.start.start_chip = 31;

@@ -143,8 +143,11 @@ void test_corner_arm_boundary(Harness& harness, const RunOptions& options) {
     dumps[c] = predict_dumps(start, desc.start.start_chip, desc.start.start_frac, desc.update.code_rate, 1023, 0, 1, 10);
   }
 
-  // The arm writes CH_CTRL; measure its access time on a write that changes nothing
-  int access = calibrate_write(harness, regmap::desc(0, kChCtrl), kGo);
+  // An ARM write reads the update group before it completes, so measure the access time on a real
+  // ARM of channel 0 with its unchanged update group, which commits at its first boundary
+  ApbResult calibration = harness.apb.transfer(true, regmap::desc(0, kChCtrl), kGo | kArm);
+  harness.arm_recorded(0, calibration.done_cycle);
+  int access = int(calibration.done_cycle - calibration.setup_cycle);
   harness.log.info("CH_CTRL write takes %d cycles", access);
   int hits[2] = {0, 0};
   for (int attempt = 0; attempt < 2; attempt++) {
@@ -174,7 +177,8 @@ void test_corner_arm_boundary(Harness& harness, const RunOptions& options) {
                        (long long)done - (long long)read_stage, (long long)target - (long long)read_stage);
     }
     for (int c = 0; c < 2; c++) {
-      run_to_frame(harness, dumps[c][1 + 2 * attempt] + 2);
+      // ARM clears once the loop engine has taken the boundary's dump
+      run_to_frame(harness, dumps[c][1 + 2 * attempt] + 2 + (olt_model::kArmClearCycles + 11) / 12);
       expect_eq(harness, harness.apb.read(regmap::desc(c * 7, kChCtrl)) & kArm, c == 0 ? 0 : 2, "ARM after the boundary");
     }
   }
@@ -445,7 +449,8 @@ void test_memcode_start(Harness& harness, const RunOptions& options) {
       harness.write_descriptor(5, desc);
       uint64_t done = write_at(harness, go_done, access, regmap::desc(5, kChCtrl), kGo);
       harness.go_recorded(5, done);
-      harness.run_frames(2);
+      // The late decision is made at the load, within the load bound of the take
+      harness.run_frames((olt_model::kStartLoadCycles + 11) / 12 + 1);
       uint64_t lead = desc.start.start_count - harness.last_go_frame;
       bool active = harness.apb.read(kChActive) & (1u << 5);
       bool late = harness.apb.read(kChLate) & (1u << 5);
@@ -485,7 +490,8 @@ void test_memcode_word96(Harness& harness, const RunOptions& options) {
     harness.load_memory_code(slot, harness.generator.primary_code(sats.back()));
   }
   harness.enable_time_base();
-  uint64_t start = harness.current_frame() + 1000;
+  // Writing 96 descriptors takes about 970 frames
+  uint64_t start = harness.current_frame() + 1600;
   for (int c = 0; c < 96; c++) {
     Descriptor desc = harness.generator.descriptor_for(sats[c % 48], start, c % 48);
     desc.start.start_chip = 31;
@@ -514,26 +520,82 @@ void test_int20(Harness& harness, const RunOptions& options) {
   bring_up(harness);
   harness.enable_time_base();
   int sat = add_ca(harness, 2, 0.0, 60.0, rng);
+
+  // Start on a code-period boundary, so the first dump holds 20 whole periods (800,000 samples)
   uint64_t start = harness.current_frame() + 600;
+  auto phase = harness.generator.code_phase(sat, start);
+  double chips_left = 1023.0 - (phase.chip + phase.fraction);
+  start += uint64_t(std::ceil(chips_left * kFramesPerMs / 1023.0)) % kFramesPerMs;
   Descriptor desc = track_descriptor(harness, sat, start, 20, 4);
   desc.update.carr_mode = true;
   desc.update.code_mode = true;
+  harness.log.info("start at %llu on chip %u", (unsigned long long)start, desc.start.start_chip);
   harness.write_descriptor(0, desc);
   harness.go(0);
-  harness.run_frames(600 + 41 * kFramesPerMs);
+  run_to_frame(harness, start + 20 * kFramesPerMs + 300);
   harness.settle_and_check();
-  require_matches(harness, 2, 0);
+  require_matches(harness, 1, 0);
   double peak = 0;
   for (const olt_model::DumpRecord& dump : harness.matched_dumps[0]) {
     expect_true(harness, !dump.saturated, "saturation flag on a 20 ms dump");
+    expect_eq(harness, dump.int_len, 20, "INT_LEN of the dump");
     peak = std::max(peak, std::hypot(dump.corr[2][0], dump.corr[2][1]));
   }
   std::printf("largest prompt magnitude %.0f of %d\n", peak, (1 << 23) - 1);
   expect_true(harness, peak > 2.0e6, "prompt too weak to test the accumulator range");
 }
 
-// Review: INT_LEN from 1 to 20 without loading rates
+// Review: INT_LEN from 1 to 20 without loading rates. A 1,023-chip memory code at 10.23 Mcps gives
+// 0.1 ms code periods, so 20 of them take 2 ms; the loop engine sees the same change of INT_LEN.
 void test_int_change(Harness& harness, const RunOptions& options) {
+  bring_up(harness);
+  SatelliteConfig sat_config;
+  sat_config.id = 26;
+  sat_config.band = 1;
+  sat_config.kind = olt_model::CodeKind::kMemory;
+  sat_config.code_len = 1023;
+  sat_config.chip_rate = 10.23e6;
+  sat_config.memory_seed = 26 + options.seed;
+  sat_config.cn0_dbhz = 48.0;
+  sat_config.doppler_hz = -600.0;
+  sat_config.code_phase_chips = double(options.seed * 97 % 1023);
+  int sat = harness.generator.add_satellite(sat_config);
+  harness.load_memory_code(2, harness.generator.primary_code(sat));
+  harness.enable_time_base();
+  uint64_t start = harness.current_frame() + 600;
+  Descriptor desc = harness.generator.descriptor_for(sat, start, 2);
+  desc.update.int_len = 1;
+  desc.update.spacing = 5;
+  desc.update.loop = default_loop_config();
+  desc.update.loop.aid_ratio = 27230;
+  desc.update.loop.cn0_window = 4;
+  harness.write_descriptor(61, desc);
+  expect_true(harness, harness.go(61), "go refused");
+
+  // Fill the lock and C/N0 windows at INT_LEN 1, then change to 20
+  const uint64_t period = kFramesPerMs / 10;
+  harness.run_frames(600 + 24 * period);
+  UpdateGroup update = harness.shadow[61].update;
+  update.int_len = 20;
+  update.load_carr = false;
+  update.load_code = false;
+  harness.arm(61, update);
+  harness.run_frames(43 * period);
+  harness.settle_and_check();
+  require_matches(harness, 20, 0);
+  int long_dumps = 0;
+  int short_dumps = 0;
+  for (const olt_model::DumpRecord& dump : harness.matched_dumps[61]) {
+    long_dumps += dump.int_len == 20;
+    short_dumps += dump.int_len == 1;
+  }
+  harness.log.info("%d dumps at INT_LEN 1 and %d at INT_LEN 20 matched", short_dumps, long_dumps);
+  if (long_dumps < 2) harness.log.error("%d dumps of 20 code periods matched, expected 2", long_dumps);
+  if (short_dumps < 20) harness.log.error("%d dumps of one code period matched, expected 20", short_dumps);
+}
+
+// Review: INT_LEN from 1 to 20 on a C/A code, so the integrations grow from 1 ms to 20 ms
+void test_int_change_ca(Harness& harness, const RunOptions& options) {
   std::mt19937_64 rng(options.seed);
   bring_up(harness);
   harness.enable_time_base();
@@ -609,7 +671,9 @@ void register_corner_tests(std::vector<TestCase>& tests) {
   tests.push_back({"top_arm_stop", 4000000, test_arm_stop, "arm, stop, rewrite and restart"});
   tests.push_back({"top_memcode_start", 3000000, test_memcode_start, "memory-code start at the shortest lead"});
   tests.push_back({"top_memcode_96", 3000000, test_memcode_word96, "96 memory-code channels enter a word at once"});
-  tests.push_back({"top_int_change", 28000000, test_int_change, "INT_LEN 1 to 20 without loading rates"});
+  tests.push_back({"top_int_change", 3500000, test_int_change,
+                   "INT_LEN 1 to 20 without loading rates, on 0.1 ms code periods"});
+  tests.push_back({"top_int_change_ca", 28000000, test_int_change_ca, "INT_LEN 1 to 20 on a C/A code, 1 ms to 20 ms"});
   tests.push_back({"top_latency_def", 3000000, test_latency_def, "latency per batch against LATENCY_MAX"});
-  tests.push_back({"top_20ms", 22000000, test_int20, "20 ms integrations of a strong signal, no saturation"});
+  tests.push_back({"top_20ms", 11500000, test_int20, "20 ms integrations of a strong signal, no saturation"});
 }

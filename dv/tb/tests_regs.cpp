@@ -103,12 +103,19 @@ void test_regs_reset(Harness& harness, const RunOptions& options) {
   expect_eq(harness, apb.read(kLatencyMax), 0, "LATENCY_MAX");
   expect_eq(harness, apb.read(kLoopDropCount), 0, "LOOP_DROP_COUNT");
 
-  // Channel control of every channel; the start and update groups are RAM and not reset
+  // Every mapped descriptor word of every channel, cleared after the reset
+  harness.log.info("descriptor words of %d channels", olt_model::kNumChannels);
+  int descriptor_reads = 0;
   for (int c = 0; c < olt_model::kNumChannels; c++) {
-    char what[48];
-    std::snprintf(what, sizeof what, "channel %d CH_CTRL", c);
-    expect_eq(harness, apb.read(desc(c, kChCtrl)), 0, what);
+    for (uint32_t offset = 0x00; offset <= 0x60; offset += 4) {
+      if (offset == 0x3C) continue;
+      char what[48];
+      std::snprintf(what, sizeof what, "channel %d word 0x%02x", c, offset);
+      expect_eq(harness, apb.read(desc(c, offset)), 0, what);
+      descriptor_reads++;
+    }
   }
+  harness.log.info("%d descriptor words read", descriptor_reads);
 
   // PPS and time mark
   expect_eq(harness, apb.read(kPpsStartLo), 0, "PPS_START_LO");
@@ -360,7 +367,7 @@ void test_regs_w1c(Harness& harness, const RunOptions& options) {
 }  // namespace
 
 void register_reg_tests(std::vector<TestCase>& tests) {
-  tests.push_back({"regs_reset", 200000, test_regs_reset, "reset values, read-write registers, code SRAM window"});
+  tests.push_back({"regs_reset", 400000, test_regs_reset, "reset values, read-write registers, code SRAM window"});
   tests.push_back({"regs_refused", 200000, test_regs_refused, "PSLVERR cases with no state change"});
   tests.push_back({"regs_w1c", 400000, test_regs_w1c, "SLIP cleared in the cycle of a new slip stays set"});
 }

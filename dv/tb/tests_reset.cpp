@@ -139,15 +139,14 @@ void test_reset_soft_track(Harness& harness, const RunOptions& options) {
   for (int word = 0; word < 3; word++) expect_eq(harness, harness.apb.read(kChActive + 4 * word), 0, "CH_ACTIVE");
   expect_eq(harness, harness.apb.read(desc(3, kChCtrl)) & 3, 0, "CH_CTRL after the soft reset");
 
-  // Dumps near the reset may be dropped with the engine's queue
+  // Every dump before the reset's kill produces its record, and its update finds the channel stopped
   uint64_t reset_frame = harness.first_frame_at_or_after(reset_cycle, 0);
   harness.stop_model_channels(reset_cycle);
-  harness.discard_lo = reset_frame > 40 ? reset_frame - 40 : 0;
-  harness.discard_hi = reset_frame + 40;
+  harness.no_merge_lo = reset_frame > 100 ? reset_frame - 100 : 0;
+  harness.no_merge_hi = reset_frame;
   harness.run_frames(400);
   harness.drain_rings();
   harness.run_frames(200);
-  harness.prune_discarded();
 
   // Restart two channels and track them
   harness.log.info("restart after the tracking soft reset");
@@ -155,7 +154,7 @@ void test_reset_soft_track(Harness& harness, const RunOptions& options) {
   start_traffic(harness, 2, options.seed + 5);
   harness.run_frames(2 * kFramesPerMs + 2000);
   harness.settle_and_check();
-  std::printf("dumps discarded around the reset: %llu\n", (unsigned long long)harness.discarded);
+  if (harness.discarded != 0) harness.log.error("%llu dumps discarded", (unsigned long long)harness.discarded);
   if (harness.dump_matches < matched + 3) harness.log.error("too few dumps matched after the soft reset");
 }
 

@@ -1,5 +1,6 @@
 // Tracking tests with the reference model
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 
@@ -158,6 +159,12 @@ void test_top_meas_latency(Harness& harness, const RunOptions& options) {
 
 }  // namespace
 
+// Run until the channels have processed a frame. Ring draining ticks the clock in the background,
+// so a fixed cycle count would overrun the frame on long runs.
+static void run_to_frame(Harness& harness, uint64_t frame) {
+  while (harness.current_frame() < frame) harness.run_frames(std::min<uint64_t>(1000, frame - harness.current_frame()));
+}
+
 // Epochs at 100 Hz while the memory holds the first record past the second epoch
 void test_top_meas_hold(Harness& harness, const RunOptions& options) {
   std::mt19937_64 rng(options.seed);
@@ -171,17 +178,34 @@ void test_top_meas_hold(Harness& harness, const RunOptions& options) {
   }
   const uint64_t period = 400000;
   uint64_t first = start + 3000;
+  uint64_t second = first + period;
   harness.set_epoch(first, period);
-  harness.held_epochs.insert(first + period);
+  harness.held_epochs.insert(second);
   harness.apb.write(kIrqStatus, kIrqAll);
 
   // Stall every write address from just before the first epoch to just after the second
-  harness.run_frames(first - 200 - harness.current_frame());
+  run_to_frame(harness, first - 200);
   harness.log.info("memory stalled from frame %llu", (unsigned long long)harness.current_frame());
   harness.axi.aw_ready_percent = 0;
-  harness.run_frames(first + period - 100 - harness.current_frame());
+  run_to_frame(harness, second - 100);
+  harness.log.info("EPOCH_DROP read at frame %llu, 100 frames before the second epoch",
+                   (unsigned long long)harness.current_frame());
   expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqEpochDrop, 0, "EPOCH_DROP before the second epoch");
-  harness.run_frames(first + period + 200 - harness.current_frame());
+
+  // Find the frame in which the drop shows: the decision is taken in the epoch frame's slot 0 read stage
+  uint64_t seen = 0;
+  while (!seen && harness.current_frame() < second + 200) {
+    ApbResult read = harness.apb.transfer(false, kIrqStatus, 0);
+    if (read.rdata & kIrqEpochDrop) {
+      seen = read.setup_cycle;
+      uint64_t decision = harness.read_stage(second, 0);
+      harness.log.info("EPOCH_DROP first read set %lld cycles after the second epoch's decision",
+                       (long long)read.done_cycle - (long long)decision);
+      if (read.done_cycle < decision) harness.log.error("EPOCH_DROP set before the second epoch's decision");
+    }
+  }
+  if (!seen) harness.log.error("EPOCH_DROP not set within 200 frames of the second epoch");
+  run_to_frame(harness, second + 200);
   expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqEpochDrop, kIrqEpochDrop, "EPOCH_DROP after the second epoch");
   harness.drain_rings();
   if (harness.meas_matches + harness.received_meas.size() != 0) {
@@ -192,7 +216,7 @@ void test_top_meas_hold(Harness& harness, const RunOptions& options) {
 
   // Third epoch is taken again, with the drop counted in its header
   harness.apb.write(kIrqStatus, kIrqEpochDrop);
-  harness.run_frames(first + 2 * period + 2000 - harness.current_frame());
+  run_to_frame(harness, first + 2 * period + 2000);
   harness.settle_and_check();
   expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqEpochDrop, 0, "EPOCH_DROP after the third epoch");
   expect_eq(harness, harness.meas_matches, 2, "measurement records matched");

@@ -102,6 +102,12 @@ MODEL_TEST(block_arm_lands_on_boundary) {
     CHECK_EQ(b.dumps[1].int_len, late ? 1 : 2);
     CHECK_EQ(b.dumps[2].int_len, 2);
     CHECK_EQ(b.dumps[1].count - b.dumps[0].count, uint64_t(late ? 4092 : 8184));
+
+    // The commit and the read deadline of its ARM clear
+    uint64_t boundary = b.dumps[late].count;
+    CHECK_EQ(b.channel(5).last_commit(), boundary);
+    CHECK_EQ(b.arm_clear_deadline(5, boundary), read_cycle(5, boundary) + 800);
+    CHECK_EQ(b.start_load_deadline(5, 10), read_cycle(5, 10) + 200);
   }
 }
 
@@ -366,6 +372,71 @@ MODEL_TEST(block_stop_and_soft_reset) {
   CHECK(!b.loop().state(6).valid);
   CHECK(b.latencies.empty());
   CHECK(b.go(6, read_cycle(6, first + 300)) == Block::GoResult::kLate);
+}
+
+MODEL_TEST(block_update_dropped_while_waiting) {
+  CodeMemory memory;
+  Channel ch(4, &memory);
+  ch.start(fast_descriptor(true, 200), 200);
+  Update u;
+  u.channel = 4;
+  u.carr_rate = 0x00200000;
+  u.carr_apply = true;
+  u.carr_gen = 1;
+  u.code_gen = 1;
+  u.lock.phase = true;
+  u.lock.code = true;
+  u.cn0 = 0x2D00;
+
+  // An update that meets the waiting channel leaves lock, C/N0 and rates alone
+  ch.post_update(u, 150);
+  Sample s{};
+  for (uint64_t n = 0; n < 200; ++n) CHECK(!ch.step(n, s, false).merged);
+  CHECK(ch.state() == ChannelState::kWaiting);
+  CHECK_EQ(ch.cn0(), 0);
+  CHECK(!ch.lock().phase);
+  CHECK_EQ(ch.carr_rate(), 0x00100000);
+
+  // Once active the next update merges whole
+  ch.post_update(u, 210);
+  for (uint64_t n = 200; n < 210; ++n) ch.step(n, s, false);
+  CHECK_EQ(ch.cn0(), 0);
+  CHECK(ch.step(210, s, false).merged);
+  CHECK_EQ(ch.cn0(), 0x2D00);
+  CHECK(ch.lock().phase);
+  CHECK_EQ(ch.carr_rate(), 0x00200000);
+}
+
+MODEL_TEST(block_soft_reset_queued_dumps) {
+  uint64_t first = 200u + (1023 - 400) * 4 - 1;
+  struct Case {
+    int64_t delta;  // reset write completion minus channel 6's read stage of the dump; channel 5's is one less
+    size_t kept;
+    size_t optional;
+  };
+  for (Case k : {Case{-1, 0, 0}, Case{0, 0, 0}, Case{4, 1, 0}, Case{5, 2, 0}, Case{950, 2, 0}}) {
+    Block b;
+    b.set_frame0_cycle(kFrame0);
+    b.set_descriptor(5, fast_descriptor(true, 200));
+    b.set_descriptor(6, fast_descriptor(true, 200));
+    b.go(5, read_cycle(5, 10));
+    b.go(6, read_cycle(6, 10));
+    uint64_t reset = uint64_t(int64_t(read_cycle(6, first)) + k.delta);
+    if (k.delta <= 0) {
+      // Registered ahead of the frames
+      b.track_soft_reset(reset);
+      run_frames(b, 0, first + 200);
+    } else {
+      // Registered after the model has produced the records
+      run_frames(b, 0, first + 1);
+      b.track_soft_reset(reset);
+      run_frames(b, first + 1, first + 200);
+    }
+    CHECK_EQ(b.dump_records.size(), k.kept);
+    CHECK_EQ(b.optional_dump_records.size(), k.optional);
+    CHECK(b.latencies.empty());
+    CHECK(b.channel(6).state() == ChannelState::kIdle);
+  }
 }
 
 MODEL_TEST(time_base_epoch_enable_timing) {
