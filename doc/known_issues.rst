@@ -15,36 +15,28 @@ Missed targets and sizes
 
    * - Item
      - Reason and best figure
-   * - Tracking engine area
-     - ``olt_ctx`` synthesizes to about 2.0 million cells (336,000 flops)
-       because the shadow descriptors, the dump queue, the lane contexts and
-       the measurement latch are built from flops. The shadow descriptors and
-       the dump queue must move into SRAM macros behind the one-port wrapper.
-       Measured by ``make synth SYN_TOP=olt_ctx SYN_FILELIST=rtl/olt_ctx.f``
-       with submodules kept apart; a flat run did not finish on this machine.
-   * - Tracking engine timing
-     - The same run reports -192,539 ps, dominated by unbuffered read-address
-       fan-out into the flop-built storage; no path-level figure exists yet.
-   * - Acquisition timing
-     - ``olt_acq`` synthesizes to about 913,000 cells with -74,100 ps, from
-       unbuffered drain enables that fan out to the 1,024 cells (``make synth
-       SYN_TOP=olt_acq SYN_FILELIST=rtl/olt_acq.f``, submodules kept apart).
-       The fan-out needs a registered distribution tree.
-   * - Full-design synthesis
-     - ``make synth`` of ``olt_top`` was not run, because the tracking engine
-       and acquisition at their present size do not map on this machine.
-   * - Unit timing at 480 MHz
-     - After two attempts per path: ``olt_time`` -154.9 ps (32-bit adds in
-       the epoch and PPS sequencer), ``olt_loop`` -148.5 ps (44-bit
-       integrator add with saturation), ``olt_dfe`` -61.4 ps (a shared
-       strobe net and a 33-bit accumulate). ``olt_dma`` (+160.3 ps),
-       ``olt_codemem`` (+494.2 ps) and ``olt_regs`` (+228.7 ps) meet. All
-       figures come from ``make synth`` with the classic ABC mapper on the
-       SIMPLE and INVBUF cells only, because the installed ABC crashes on the
-       AO and OA libraries, so they are pessimistic.
+   * - Full-design timing
+     - ``make synth`` of ``olt_top`` misses 480 MHz in three units, first
+       seen in that run: ``olt_ctx`` -118.0 ps (``paddr_i`` through the
+       register file's combinational request into the fetch staging
+       register), ``olt_acqbuf`` -138.2 ps (configuration register into the
+       resampler index through about 30 AO and OA cells) and ``olt_peak``
+       -91.2 ps (merge index into the peak list). PEAK_TIMING_NOTE Every other
+       unit meets with at least +140.9 ps.
    * - Layout
-     - ``make pnr`` does not exist yet; no layout, gate-level simulation or
-       fast-corner hold check was run.
+     - ``make pnr`` does not exist yet. A trial of the stock OpenROAD flow on
+       ``olt_dma`` alone (outside the repository) routed every net with no
+       DRC violation and met setup at both corners (+385.3 ps slow), but
+       missed hold at the fast corner by 41.15 ps on 207 endpoints, because
+       the port delays use the slow corner's clock-tree latency. No
+       gate-level simulation was run.
+   * - CI time
+     - CI_TIME_NOTE
+   * - Descriptor write rate
+     - A descriptor word write is a read-modify-write of the channel's
+       shadow row and takes about 5 cycles instead of 3, so writing all 96
+       descriptors takes about 970 frames. A start sample must leave room for
+       that when firmware writes many descriptors before their ``GO``.
 
 Features not built or not reachable
 -----------------------------------
@@ -55,25 +47,15 @@ Features not built or not reachable
 
    * - Item
      - Reason
-   * - Coverage
-     - ``make coverage`` does not exist yet; line, branch and cover-point
-       figures are not measured.
-   * - Tracking engine mutants
-     - The tracking engine's share of the mutant table (8 rows) is not drawn
-       yet. Its catching tests are top-level tests, and each mutant would
-       rebuild the whole design (about 4 minutes), which the CI budget does
-       not hold with the other shares.
-   * - Mutant waiver
-     - Mutant 16 (acquisition drain settle wait skipped) is waived: it only
-       ends each drain 8 cycles earlier, and the specification fixes no
-       cycle count that a test could check. Mutants 5, 11 and 13 are proved
-       equivalent by eqy (``dv/mutants/eqy/run_eqy.py``), which is not part
-       of CI because the proof of mutant 11 takes about 8 minutes.
+   * - Mutants without a kill
+     - MUTANT_NOTE
    * - Code SRAM APB stall
      - The 64-cycle bound on APB accesses to the code SRAM holds only while
-       acquisition leaves some of its fourth cycles unused. With saturated
-       lanes and acquisition requesting in every fourth cycle, APB can wait
-       without bound. The bound is asserted, not guaranteed.
+       acquisition leaves some of its fourth cycles unused. The proof of the
+       34-cycle wait assumes at most 5 acquisition requests in a burst and
+       then one every 16 cycles, which is not proved on the replica
+       generator, and it is composed from separate proofs of the arbiter and
+       the code SRAM.
    * - Very short codes
      - A code of 1 to 3 chips at the highest code rate with ``INT_LEN`` 1
        dumps faster than the loop engine's 150-cycle rule per channel, and
@@ -83,6 +65,14 @@ Features not built or not reachable
      - Coherent length is limited to 1 ms for 10.23 Mcps codes, because the
        snapshot holds 1 ms at two samples per chip. L5-band signals are
        expected to be handed over from the L1 band.
+   * - Resampler rate before a search
+     - The specification does not say that ``RESAMPLE_RATE`` must be stable
+       for one output sample (up to 256 frames) before ``START``. A search
+       started sooner captures and hands off with a slightly drifted phase.
+   * - Formal proofs not written
+     - The dump queue (nothing lost or duplicated, arrival order) and the
+       hand-off against APB on one channel are not proved. A dump-queue
+       harness exists in ``dv/formal/pending`` and has never been run.
 
 Tests not run, failing or weak
 ------------------------------
@@ -93,11 +83,26 @@ Tests not run, failing or weak
 
    * - Item
      - Reason
-   * - Long top-level tests
-     - The design simulates at about 12,000 to 17,000 cycles per second, so
-       the longer top-level tests are in ``dv/tests/suite_long.txt``
-       (``make test_long``) and not in the CI suite. ``doc/verification.rst``
-       gives the result of each.
+   * - Long tests outside CI
+     - ``make test_long`` holds ``top_20ms`` and ``top_meas_hold`` (about 9.7
+       million cycles each, one 20 ms integration and an epoch held across
+       the next epoch), ``top_int_change_ca`` (two 20 ms integrations, about
+       23 million cycles) and the ``acq_cold`` scenario (eight cold
+       searches, about 56 million cycles). Together they would add more than
+       a quarter to the CI time. ``top_20ms`` and ``top_meas_hold`` passed
+       against this design; the ``acq_cold`` scenario has not run to
+       completion.
+   * - ``top_int_change`` on short codes
+     - The CI form of the ``INT_LEN`` change runs on 0.1 ms code periods.
+       The loop engine scales the FLL and the C/N0 as if a code period were
+       1 ms, so the loops run with gains that do not suit these periods;
+       dumps still match the model bit for bit.
+   * - Coverage figures
+     - COVERAGE_NOTE
+   * - Doubled strobes
+     - No test doubles a strobe, so ``cover_band_strobe_doubled`` is missed.
+       The sample source can double one, but the harness's reference model
+       has no input for the extra sample.
    * - Loop engine code epoch
      - The loop engine takes one code epoch as 1 ms for the FLL scaling and
        the C/N0 offset. For 4 ms or 10 ms codes firmware must scale the gains
@@ -120,46 +125,30 @@ Tests not run, failing or weak
    * - DMA mutant 3
      - Mutant 3 is caught only by the stress test's floor on published
        records, a throughput check rather than a data check.
-   * - Formal bounds
-     - The code SRAM read-data proofs are bounded at 24 cycles. The
-       measurement record's 4 KB split and the rule that no dump burst lands
-       inside a measurement record are not proved. Formal harnesses reset
-       only at the start.
-   * - Acquisition BOC rerun
-     - The quarter-chip BOC rerun is covered by one smoke test; its grid is
-       not compared with the model.
-   * - Acquisition unit bench
-     - The acquisition unit bench drives one frame per cycle, not one per 12
-       cycles, and its soft-reset test does not cover a reset with a code
-       SRAM read or a hand-off in flight.
    * - Time base carry
      - No test runs 2\ :sup:`32` frames, so the carry between the upper words
        of the sample count is checked only by an assertion.
    * - Acquisition at the top level
-     - ``acq_no_free_channel`` failed once on a test bug and was not run
-       again after its fix; ``acq_memcode_beside_96`` and the ``acq_cold``
-       scenario were not run to completion. BOC searches, multi-capture
-       dwells and the refinement are not exercised at the top level, and the
-       capture start frame is taken from the design because the
-       specification does not fix it.
-   * - Measurement latch held across an epoch
-     - ``top_meas_hold`` (long suite) is a listed failing test. The header of
-       a held record changed when a later epoch was dropped, which the DMA's
-       ``header_stable_a`` assertion caught; the header now keeps the dropped
-       count of its own epoch. After that change the test reads
-       ``IRQ_STATUS.EPOCH_DROP`` already set about 100 frames before the
-       second epoch, which has not been analysed yet (test timing or
-       design).
-   * - Descriptor reset value
-     - ``regs_reset`` does not read the descriptor words before writing
-       them, so their zero reset value is not checked at the top level.
+     - BOC searches, multi-capture dwells and the refinement are not
+       exercised at the top level, and the capture start frame is taken from
+       the design because the specification does not fix it.
+   * - Capture start after the command
+     - The specification starts a capture with "the first output sample
+       whose index ``h`` is 0 after the engine asks for it". A command
+       arriving while the output sample with ``h`` 0 is still open lets the
+       design start the capture with that sample, whose first frame precedes
+       the command. The testbench accepts this and fails only a capture whose
+       first output sample closed before the command.
    * - Interference coverage
-     - The jammer scenario checks notch section 0 on band 0 only, with
-       shortened lock windows; notch section 1 and band-1 interference are
-       not run at the top level.
-   * - Seeds
-     - Every long top-level test runs with one seed.
-   * - Soft-reset tolerance
-     - The soft-reset tests accept missing dump records in a window around
-       the reset, because the specification does not fix which queued dumps
-       are discarded. Records that arrive must still match the model.
+     - ``top_notch`` runs both notch sections of both bands on a CW each,
+       one section per band at a time, without tracking channels. The
+       jammer scenario, with pulses and tracking channels, runs on band 0
+       section 0 only, and two CWs on one band are not run at the top level.
+   * - Hand-off meeting a start
+     - ``top_handoff_go`` runs a hand-off during a stream of ``GO`` writes
+       to the same lane, but does not prove that the two met in one cycle.
+       Two configuration writes in one cycle cannot be seen at the ports and
+       rest on the assertion ``one_config_write_a``.
+   * - Lane file length
+     - ``olt_lane.sv`` has 603 lines that are neither blank nor comment,
+       just over the 600-line guide.

@@ -1,6 +1,6 @@
 # Mutation runs: make mutants UNITS="dma ..."
 
-UNITS ?= dma dfe platform loop acq
+UNITS ?= dma dfe platform loop acq track
 MUTANT_TIMEOUT ?= 900
 MUTANT_JOBS ?= 1
 

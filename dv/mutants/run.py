@@ -26,6 +26,7 @@ CHECKS = {
     "loop_test": re.compile(
         rf"^  FAIL: |^loop_cordic: FAIL|^cordic: watchdog|: mismatch on channel |: watchdog after |{ASSERTION}",
         re.MULTILINE),
+    "track_test": re.compile(rf"^ERROR \[\d+\] |{ASSERTION}", re.MULTILINE),
     "acq_test": re.compile(
         rf"^\[\w+\] FAIL (?!bench exit)|^FAIL: (write|watchdog)|^error: register access timed out|{ASSERTION}",
         re.MULTILINE),
