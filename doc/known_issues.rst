@@ -16,13 +16,18 @@ Missed targets and sizes
    * - Item
      - Reason and best figure
    * - Full-design timing
-     - ``make synth`` of ``olt_top`` misses 480 MHz in three units, first
+     - ``make synth`` of ``olt_top`` missed 480 MHz in three units, first
        seen in that run: ``olt_ctx`` -118.0 ps (``paddr_i`` through the
        register file's combinational request into the fetch staging
-       register), ``olt_acqbuf`` -138.2 ps (configuration register into the
-       resampler index through about 30 AO and OA cells) and ``olt_peak``
-       -91.2 ps (merge index into the peak list). PEAK_TIMING_NOTE Every other
-       unit meets with at least +140.9 ps.
+       register), ``olt_acqbuf`` -138.2 ps and ``olt_peak`` -91.2 ps. Every
+       other unit met with at least +140.9 ps. The ``olt_ctx`` path has had
+       no attempt yet. The capture buffer and peak paths were then pipelined
+       (two attempts each) and ``olt_acq`` alone, synthesized with the
+       earlier flow script, ends at -252.2 ps on 18 endpoints: 12 inside
+       ``olt_acq_mul`` (a 32-bit partial add and select in one cycle) and the
+       two 32-bit rate adds of the hand-off (``carr_rate_q`` -128 ps,
+       ``code_rate_q`` -109 ps). The full design has not been synthesized
+       again since those changes.
    * - Layout
      - ``make pnr`` does not exist yet. A trial of the stock OpenROAD flow on
        ``olt_dma`` alone (outside the repository) routed every net with no
@@ -31,7 +36,10 @@ Missed targets and sizes
        the port delays use the slow corner's clock-tree latency. No
        gate-level simulation was run.
    * - CI time
-     - CI_TIME_NOTE
+     - CI runs every stage on two jobs and is aimed at half an hour. With
+       every top-level test but four in CI, the coverage build and the 30
+       mutants (nine of which rebuild the whole design), it takes longer;
+       ``doc/verification.rst`` gives the measured figure.
    * - Descriptor write rate
      - A descriptor word write is a read-modify-write of the channel's
        shadow row and takes about 5 cycles instead of 3, so writing all 96
@@ -48,7 +56,11 @@ Features not built or not reachable
    * - Item
      - Reason
    * - Mutants without a kill
-     - MUTANT_NOTE
+     - Of the nine tracking rows, five are killed by ``track_test``, row 26
+       is waived (it changes only an unused lint helper and cannot be read by
+       slang or eqy), and rows 30, 31 and 32 survive without a test or a
+       proof (``dv/mutants/known.csv``). Rows 5, 11 and 13 are proved
+       equivalent by eqy, which is not part of CI.
    * - Code SRAM APB stall
      - The 64-cycle bound on APB accesses to the code SRAM holds only while
        acquisition leaves some of its fourth cycles unused. The proof of the
@@ -98,7 +110,9 @@ Tests not run, failing or weak
        1 ms, so the loops run with gains that do not suit these periods;
        dumps still match the model bit for bit.
    * - Coverage figures
-     - COVERAGE_NOTE
+     - ``make coverage`` measures line, branch and cover-point coverage of
+       the top-level tests only; the unit benches are not built for
+       coverage.
    * - Doubled strobes
      - No test doubles a strobe, so ``cover_band_strobe_doubled`` is missed.
        The sample source can double one, but the harness's reference model

@@ -130,7 +130,8 @@ top-level test, with the stimulus of a test drawn from its seed on two seeds.
 A test whose stimulus is fixed (the seed changes only the noise, the AXI
 ready pattern left at 100 % and the random start state) runs on one seed.
 ``make test_long`` keeps what does not fit the CI budget: the ``acq_cold``
-scenario with eight PRNs and ``top_int_change_ca``.
+scenario with eight PRNs, ``top_int_change_ca``, ``top_20ms`` and
+``top_meas_hold``.
 ``doc/known_issues.rst`` gives the reason for each. The runner starts the
 make targets first and then the top-level runs in order of their cycle
 limits, longest first, so that the two workers finish close together.
@@ -207,7 +208,7 @@ strobe of the epoch frame to the last write response of the record.
      - Make target and result
    * - Dump to update, 96 channels dumping in one sample
      - 1,200 cycles
-     - ``make latency_target``: 828 cycles (69 frames), equal to
+     - ``make latency_target``: 840 cycles (70 frames), equal to
        ``LATENCY_MAX``
    * - Measurement record in memory after the epoch, 200-cycle latency
      - 4,800 cycles
@@ -326,7 +327,47 @@ the model, so a pass includes that comparison.
      - All 96 channels dumping in one sample, records against the model,
        latency at most 1,200 cycles (``make latency_target``)
      - CI
-     - Pass, seed 1, worst latency 828 cycles
+     - Pass, seed 1, worst latency 840 cycles
+   * - ``top_go96``
+     - ``GO`` to all 96 channels in consecutive writes, counted and
+       uncounted starts, one late start refused, descriptor words zero after
+       reset, state, ``START_COUNT`` and first dumps against the model
+     - CI
+     - Pass, seeds 1 and 2 (about 86,000 cycles)
+   * - ``top_arm96``
+     - All 96 channels armed for one boundary with changed ``INT_LEN``,
+       ``SPACING``, rates, modes and gains; refused update-group writes while
+       armed; ``ARM`` clear within 800 cycles; dumps and the record on the
+       boundary against the model
+     - CI
+     - Pass, seeds 1 and 2 (about 228,000 cycles)
+   * - ``top_restart95``
+     - Channel 95 committing where all 96 dump, then stopped, started and
+       armed while its commit dump is still queued; configuration of every
+       later dump, ``ARM`` until its own commit, lock and C/N0 of the new
+       run at the epoch
+     - CI
+     - Pass, seeds 1 and 2
+   * - ``top_epoch_idle``
+     - Epochs with most lanes idle and one lane stopped between them, every
+       entry against the model
+     - CI
+     - Pass, seeds 1 and 2
+   * - ``top_fetch_mix``
+     - 48 ``ARM`` fetches on one shadow bank interleaved with 48 start
+       fetches on the other, each channel with its own gains
+     - CI
+     - Pass, seeds 1 and 2
+   * - ``top_stop_go``
+     - Stop and ``GO`` in consecutive accesses at twelve placements against
+       the read stage, state reads and dumps against the model
+     - CI
+     - Pass, seeds 1 and 2
+   * - ``top_handoff_go``
+     - A hand-off to pooled channel 7 during a stream of ``GO`` writes to
+       lane 0
+     - CI
+     - Pass, seed 1 (about 810,000 cycles)
    * - ``top_meas_latency``
      - Measurement record in memory within 4,800 cycles of an epoch that
        follows a dump of all 96 channels (``make meas_target``)

@@ -327,6 +327,39 @@ Each of these runs took less than a minute per tool and less than 0.4 GB.
      - -91.2
      - ``merge_index_q`` into the sorted list ``u_merge.list_q``
 
+The full-design figures above are from the RTL before the last pipelining
+of the capture buffer and the peak detector. Those two units were then
+synthesized on their own, and ``olt_acq`` as a whole, with the earlier flow
+script and the macro libraries added, because a full run takes about 45
+minutes. Each unit alone gives a third of the cycle to the logic outside its
+ports, so these runs are stricter than the full design on port paths.
+
+.. list-table:: Acquisition after the capture-buffer and peak pipelining
+   :header-rows: 1
+   :widths: 30 15 15 40
+
+   * - Run
+     - Worst slack (ps)
+     - Failing endpoints
+     - Remaining paths
+   * - ``olt_acqbuf`` alone, before and after
+     - -2,075.8, then -124.6
+     - 1,017, then 17
+     - Phase add carry into ``index_q``, ``fresh_q`` and ``out_valid_q``;
+       the same logic gave +90.7 and +102.5 ps in two other runs
+   * - ``olt_peak`` alone, before and after
+     - -1,300.1, then -223.0
+     - 1,279, then 17
+     - ``olt_acq_mul``'s partial add and the hand-off rate adds
+   * - ``olt_acq``, after
+     - -252.2
+     - 18
+     - 12 endpoints inside ``olt_acq_mul``, and ``carr_rate_q`` (-128 ps)
+       and ``code_rate_q`` (-109 ps) of the hand-off after two attempts
+
+The ``olt_ctx`` path from ``paddr_i`` has not been worked on yet, and the
+full design has not been synthesized again since these changes.
+
 Timing fixes
 ~~~~~~~~~~~~
 
@@ -371,63 +404,77 @@ Mutation testing
 ~~~~~~~~~~~~~~~~
 
 ``dv/mutants/table.csv`` lists deliberate test bugs: one-line faults in the
-RTL that the unit tests must catch. ``dv/mutants/README.rst`` describes how
-they are drawn and run. You run them with::
+RTL that a test must catch. ``dv/mutants/README.rst`` describes how they are
+drawn and run. You run them with::
 
-   make mutants UNITS="dma dfe platform loop acq"
+   make mutants
+
+The table holds 30 rows, 15 on control lines. Rows 16, 17, 19, 27 and one
+earlier draw of row 32 left it: the lines of rows 16, 17 and 19 are gone
+after the acquisition changes, and rows 27 and 32 (an enumeration value of
+the tracking package) did not build. Later draws added rows 32 to 34. Rows
+whose text moved to another line were renumbered to that line.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Share
      - Rows
      - Test
      - Killed
      - Proved equivalent
      - Waived
+     - Listed as known issues
    * - ``dma``
-     - 3
      - 1 to 3
      - ``test-dma``
      - 3
      - 0
      - 0
+     - 0
    * - ``dfe``
-     - 4
      - 4 to 7
      - ``dfe_test``
      - 3
      - 1 (row 5)
      - 0
+     - 0
    * - ``platform``
-     - 3
      - 8 to 10
      - ``platform_test``
      - 3
      - 0
      - 0
+     - 0
    * - ``loop``
-     - 5
      - 11 to 15
      - ``loop_test``
      - 3
      - 2 (rows 11 and 13)
      - 0
+     - 0
    * - ``acq``
-     - 7
-     - 16 to 22
+     - 18, 20 to 22, 33, 34
      - ``acq_test``
      - 6
      - 0
-     - 1 (row 16)
+     - 0
+     - 0
    * - ``track``
-     - 8
-     - not drawn
-     -
-     -
-     -
-     -
+     - 23 to 26, 28 to 32
+     - ``track_test``
+     - 5
+     - 0
+     - 1 (row 26)
+     - 3 (rows 30 to 32)
+
+``track_test`` runs seven short top-level tests of the tracking engine
+against the model (``TRACK_TESTS`` in ``dv/dv.mk``), so each tracking mutant
+rebuilds the whole harness. Row 23 survived its first run and is killed since
+``corner_arm_boundary`` joined the list. Row 26 generates an unused lint
+helper, which slang and therefore eqy reject, and is waived. Rows 30 to 32
+survive without a test or a proof and are listed in ``dv/mutants/known.csv``
+and ``doc/known_issues.rst``.
 
 Rows 5, 11 and 13 survive their tests because the fault cannot change an
 output. Rows 5 and 13 add a loop pass whose only write falls outside its
@@ -437,18 +484,7 @@ you run with::
 
    python3 dv/mutants/eqy/run_eqy.py --build build --id 5 --id 11 --id 13
 
-It prints PASS for a row only when eqy exits cleanly and reports the
-designs equivalent. Row 11 is partitioned by single bits and takes about
-8 minutes at two jobs. Row 16 is waived in ``dv/mutants/waivers.csv``. It
-removes the settle wait before the peak logic is told that a grid or
-refinement has drained, so the search ends 8 cycles earlier per drain while
-every result stays the same. The specification fixes no cycle count that a
-test could check.
-
-The counts come from one run of ``make mutants`` over the five units and from
-single runs of ``run.py --id`` for rows 17 and 21, which the ``far_bins``
-case and the missing-capture check of ``acq_test`` kill. The whole table has
-not been run again since those two changes.
-
-The ``track`` share is drawn in the landing where its own unit tests first
-pass.
+It prints PASS for a row only when eqy exits cleanly and reports the designs
+equivalent. All three were proved again on the present RTL, row 11 with the
+filter split into more stages. eqy is not part of CI, because the proof of
+row 11 takes several minutes.
