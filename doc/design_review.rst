@@ -270,7 +270,7 @@ start fetch after the take.
        fetch engine that fills only a free staging register. A hand-off
        writes the row and sets ``GO`` like a register write and never
        touches a staging register.
-     - ``top_handoff_go``: GO churn on lane 0 while a hand-off starts pooled channel 7 (long suite); no test proves the two met in one cycle
+     - ``top_handoff_go``: GO churn on lane 0 while a hand-off starts pooled channel 7; no test proves the two met in one cycle
    * - 22
      - A start fetch of bank 1 and a hand-off or ``ARM`` fetch of bank 0 both
        write the loop configuration RAM in one cycle, and one write is

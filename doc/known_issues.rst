@@ -101,9 +101,9 @@ Tests not run, failing or weak
        the next epoch), ``top_int_change_ca`` (two 20 ms integrations, about
        23 million cycles) and the ``acq_cold`` scenario (eight cold
        searches, about 56 million cycles). Together they would add more than
-       a quarter to the CI time. ``top_20ms`` and ``top_meas_hold`` passed
-       against this design; the ``acq_cold`` scenario has not run to
-       completion.
+       a quarter to the CI time. All four passed against this design,
+       ``top_20ms`` and ``top_meas_hold`` in a run of the whole suite and the
+       other two on their own.
    * - ``top_int_change`` on short codes
      - The CI form of the ``INT_LEN`` change runs on 0.1 ms code periods.
        The loop engine scales the FLL and the C/N0 as if a code period were
@@ -146,6 +146,12 @@ Tests not run, failing or weak
      - BOC searches, multi-capture dwells and the refinement are not
        exercised at the top level, and the capture start frame is taken from
        the design because the specification does not fix it.
+   * - Cold searches at the top level
+     - In the ``acq_cold`` scenario at 40 dB-Hz, two of eight searches (PRN 3
+       and PRN 8) end 266 Hz and 258 Hz from truth after the 250 Hz
+       refinement, one refinement step off, although their code phase is
+       within half a chip and both track. ``make acq_trials`` (20 of 20) does
+       not show this; the cause has not been analysed.
    * - Capture start after the command
      - The specification starts a capture with "the first output sample
        whose index ``h`` is 0 after the engine asks for it". A command

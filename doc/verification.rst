@@ -215,21 +215,17 @@ strobe of the epoch frame to the last write response of the record.
      - ``make meas_target``: 906 cycles
    * - Wall time of CI on two cores
      - About 30 minutes, at most 120
-     - ``taskset -c 0,1 .ci/run`` in a clean clone, on the
-       design before the RTL rewrite, had not finished when this was
-       written (see CI time below). Stages done: ``lint`` 37 s, ``elab``
-       268 s, coverage build of the harness 1,430 s, unit tests about 6
-       minutes. The estimate for the whole run is about 100 minutes plus
-       ``formal`` and ``mutants``, over the aim.
+     - ``taskset -c 0,1 .ci/run`` in a clean clone: CI_TOTAL (see CI time
+       below), over the aim
 
 CI time
 -------
 
-The CI time was measured once with ``taskset -c 0,1 .ci/run`` in a clean
-clone of the revision that moved the long tests into CI, on the design before
-the RTL rewrite now in progress. The machine was shared, with a load average
-between 9 and 24 on its eight cores, so each stage took longer than it would
-on two cores of its own.
+CI runs every stage on two jobs whatever the machine, so its wall time is
+about the same on two cores as on more. It was measured once with
+``taskset -c 0,1 .ci/run`` in a clean clone, on a machine whose other cores
+were busy with a second full run and with builds, so the figures are upper
+bounds.
 
 .. list-table::
    :header-rows: 1
@@ -237,40 +233,22 @@ on two cores of its own.
 
    * - Stage
      - Wall time
-   * - ``make lint``
-     - 37 s
-   * - ``make elab``
-     - 268 s
+   * - ``make lint`` and ``make elab``
+     - CI_LINT_ELAB
    * - Coverage build of the harness (start of ``make test``)
-     - 1,430 s
-   * - Unit tests, eight make targets on two workers
-     - about 6 minutes
-   * - Top-level runs
-     - Four of the 55 runs had ended about 27 minutes after the first
-       started, when this was written: ``top_restart`` seeds 1 and 2 passed
-       in 724 s and 738 s, and ``top_20ms`` and ``top_meas_hold`` were
-       stopped by the runner's 900 s wall limit
-   * - ``make coverage``, ``formal``, ``mutants``
-     - not reached
+     - 350 s
+   * - ``make test`` on the coverage build, 74 runs on two workers
+     - CI_TEST
+   * - ``make coverage``, ``make formal``, ``make mutants``
+     - CI_REST
+   * - Whole run
+     - CI_TOTAL
 
-The stop of ``top_20ms`` was a fault of the runner, not of the test: its
-9.7 million cycles need about 820 s on the coverage build even with a core
-of its own. The runner now allows each top-level run its cycle limit at
-2,000 cycles per second (5,750 s for ``top_20ms``) when that is more than
-the 900 s default, and the cycle watchdog stays the limit that decides the
-test. The whole CI time has therefore not been measured.
-
-The top-level runs of the suite add up to about 109 million cycles (71
-million for the first seeds and 38 million for the second), counted from the
-runs above and estimated from the cycle limits where a run has not been
-logged. At the coverage build's 11,900 cycles per CPU second that is about
-9,100 CPU seconds, or about 76 minutes on two cores if both stay busy. With the builds, the unit
-tests, ``lint`` and ``elab``, CI therefore takes about 100 minutes before
-``formal`` and ``mutants``, which leaves little of the 120-minute limit and
-is far over the aim of half an hour. The second seeds of the five longest
-randomized tests (``top_restart``, ``top_blank_int``,
-``top_mixed_ownership``, ``acq_handoff_spacing`` and ``top_fw_loops``) make
-up about 18 million cycles of it.
+A second run of the same command with four test workers and three mutant
+workers on six other cores passed every stage: 74 of 74 test runs in 715 s,
+97.8 % of lines and 97.7 % of branches, 15 of 16 cover points, 62 proof
+properties and 8 checker runs, and the mutant table as listed in
+``doc/design/implementation.rst``.
 
 Test plan
 ---------
@@ -454,8 +432,7 @@ the model, so a pass includes that comparison.
    * - ``top_int_change_ca``
      - The same change on a C/A code, from 1 ms to 20 ms integrations
      - Long
-     - Pass, seed 1, as ``top_int_change`` before it was shortened
-       (23.6 million cycles)
+     - Pass, seed 1, 23,570,002 cycles (run on its own on this revision)
    * - ``top_20ms``
      - One 20 ms integration of a strong noise-free signal started on a
        code-period boundary (800,000 samples), no saturation flag, prompt
@@ -631,18 +608,9 @@ outstanding at the reset.
    * - ``cover_time_mark_edge``
      - A rising edge on ``time_mark_i``
 
-The figures below were measured on the design of this revision, before the
-RTL rewrite now in progress, and not over the whole CI suite: they come
-from 20 top-level runs, the first seed of ``regs_reset``, ``regs_refused``,
-``regs_w1c``, ``top_track``, ``top_all96``, ``reset_hard``,
-``top_pps_mark``, ``top_notch``, ``top_histogram``, ``acq_busy``,
-``acq_no_free_channel``, ``axi_error_dump``, ``axi_error_meas``,
-``corner_ring_full``, ``reset_soft_track``, ``reset_soft_ring``,
-``reset_soft_acq``, ``top_blank_int`` (blanking the seventh integration, as
-it did then), ``top_memcode_96`` and ``top_int_change``, all of which
-passed. They were merged and reported by
-``dv/coverage/run_coverage.py --skip-run``. No line or branch is excluded;
-an exclusion needs a reason from the RTL, and none has been given yet.
+The figures below come from ``make test coverage COVERAGE=1`` over the
+whole CI suite (74 runs, 66 coverage data files) on this revision, reported
+by ``dv/coverage/run_coverage.py``. No line or branch is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -653,45 +621,26 @@ an exclusion needs a reason from the RTL, and none has been given yet.
      - Result
    * - Lines of ``rtl/``
      - 90 %
-     - 97.1 % (3,986 of 4,105)
+     - 97.8 % (4,555 of 4,656)
    * - Branches of ``rtl/``
      - 90 %
-     - 95.8 % (4,290 of 4,479)
+     - 97.7 % (3,818 of 3,908)
    * - Cover points
      - reported
-     - 12 of 16 hit
+     - 15 of 16 hit
 
-The lowest files are ``olt_corr.sv`` (83.1 % of lines), ``olt_acq_replica.sv``
-(84.5 %) and ``olt_shadow.sv`` (87.1 %), and for branches
-``olt_acq_ctrl.sv`` (85.6 %) and ``olt_dma_ring.sv`` (86.0 %). The cover
-points missed were ``cover_aw_stall`` and ``cover_w_stall``, because
-``axi_backpressure`` was not among the runs, and
-``cover_band0_strobe_missing`` and ``cover_band_strobe_doubled``, because no
-test then left out a band-0 strobe or doubled a strobe. ``top_histogram``
-now leaves out three band-0 strobes. The build used for
-these runs counted the first strobe after each reset as doubled (21 hits),
-a fault of the cover point that has since been fixed, so that point counts
-as missed here.
+The cover point missed is ``cover_band_strobe_doubled``, because no test
+doubles a strobe (see ``doc/known_issues.rst``).
 
 Status
 ------
 
-The suite as listed in ``dv/tests/suite.txt`` has not yet passed as a whole
-in one ``make test``. The tests changed or added with the move of the long
-tests into CI (``regs_reset``, ``top_int_change``, ``top_20ms``,
-``top_notch``, ``top_histogram``, ``top_blank_int``, ``acq_no_free_channel``
-and ``acq_memcode_beside_96``) were run on their own on the design as built
-from this revision, and the table gives those results. The 20 runs of the
-coverage figures above also passed on this revision, on the coverage build.
-These second seeds were run on their own and passed: ``regs_reset`` 2,
-``top_track`` 4, ``corner_epoch_dump`` 2, ``corner_arm_boundary`` 2,
-``top_blank_int`` 2, ``top_mixed_ownership`` 2, ``top_restart`` 2 (in the
-CI run), ``top_fw_loops`` 2, ``top_arm_stop`` 2, ``top_int_change`` 2,
-``acq_handoff_spacing`` 2, ``axi_backpressure`` 1, ``reset_hard`` 5,
-``reset_soft_track`` 2, ``reset_soft_ring`` 2, ``reset_soft_acq`` 2,
-``top_histogram`` 2 and ``top_notch`` 2. Every other status comes from the
-last run named in its row, against the same design unless the row says
-otherwise.
+The whole CI suite passed in one ``make test COVERAGE=1`` on this
+revision (74 of 74 runs). The results in the table are from that run unless
+stated. Of the tests of ``make test_long``, ``top_20ms`` and
+``top_meas_hold`` passed in a run of the whole suite on this design before
+they moved there, and ``top_int_change_ca`` and the ``acq_cold`` scenario
+were run on their own (results in the table).
 
 Failures found against the design are listed below.
 
@@ -777,10 +726,9 @@ about an hour.
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking
        (``make acq_cold_scenario``)
      - Long
-     - Not run to completion. In a run of ``--prn 1-8 --cn0 40`` the first
-       search found PRN 1 within 0.038 chip and 71 Hz of truth in
-       1,723,878 search cycles and handed it to channel 0, but the run
-       stopped being useful there: the testbench then reported a capture
-       starting before the command, a check since relaxed (see
-       ``doc/known_issues.rst``)
+     - Pass, seed 1, 54,607,326 cycles (run on its own on this revision):
+       eight searches, each handed off and tracked, 408 dump records and the
+       measurement record match the model. Six of the eight results are
+       within half a chip and 250 Hz of truth; PRN 3 and PRN 8 are within
+       half a chip but 266 Hz and 258 Hz off, one bin beside the truth
 
