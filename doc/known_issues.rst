@@ -38,8 +38,9 @@ Missed targets and sizes
    * - CI time
      - CI runs every stage on two jobs and is aimed at half an hour. With
        every top-level test but four in CI, the coverage build and the 30
-       mutants (nine of which rebuild the whole design), it takes longer;
-       ``doc/verification.rst`` gives the measured figure.
+       mutants (nine of which rebuild the whole design), it took 77 min 30 s under
+       ``taskset -c 0,1 .ci/run`` (``doc/verification.rst``), of which the
+       mutants took about 33 minutes.
    * - Descriptor write rate
      - A descriptor word write is a read-modify-write of the channel's
        shadow row and takes about 5 cycles instead of 3, so writing all 96

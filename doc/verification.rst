@@ -215,8 +215,8 @@ strobe of the epoch frame to the last write response of the record.
      - ``make meas_target``: 906 cycles
    * - Wall time of CI on two cores
      - About 30 minutes, at most 120
-     - ``taskset -c 0,1 .ci/run`` in a clean clone: CI_TOTAL (see CI time
-       below), over the aim
+     - ``taskset -c 0,1 .ci/run`` in a clean clone: 77 min 30 s, passed
+       (see CI time below), over the aim
 
 CI time
 -------
@@ -233,16 +233,13 @@ bounds.
 
    * - Stage
      - Wall time
-   * - ``make lint`` and ``make elab``
-     - CI_LINT_ELAB
-   * - Coverage build of the harness (start of ``make test``)
-     - 350 s
-   * - ``make test`` on the coverage build, 74 runs on two workers
-     - CI_TEST
-   * - ``make coverage``, ``make formal``, ``make mutants``
-     - CI_REST
+   * - ``make lint``, ``make elab``, ``make test`` (coverage build 350 s, 74
+       runs on two workers), ``make coverage`` and ``make formal``
+     - about 45 minutes
+   * - ``make mutants``, 30 rows on two workers
+     - about 33 minutes
    * - Whole run
-     - CI_TOTAL
+     - 77 min 30 s, passed
 
 A second run of the same command with four test workers and three mutant
 workers on six other cores passed every stage: 74 of 74 test runs in 715 s,
