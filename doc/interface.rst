@@ -294,6 +294,16 @@ at most 200 cycles after the take. A start with ``START_AT_COUNT`` set and
 idle, its ``CH_LATE`` bit is set and ``IRQ_STATUS.LATE_START`` is set, at
 most 200 cycles after the take.
 
+An integration must span at least 4 chips (``INT_LEN x L >= 4``), because a
+channel must not dump again within 150 cycles of its previous dump (see
+`Loop engine`_), and 4 chips take longer than that at ``MaxCodeRate``. A
+start whose loaded ``CODE_LEN`` and ``INT_LEN`` break this rule, or whose
+pending ``ARM`` carries an ``INT_LEN`` that breaks it with the loaded
+``CODE_LEN``, is refused at the load: the channel returns to idle, ``ARM``
+clears, its ``CH_REFUSED`` bit is set and ``IRQ_STATUS.REFUSED`` is set, at
+most 200 cycles after the take. A start that is both late and short sets
+both status bits.
+
 ``GO`` reads 1 from the cycle after the write completes, while the start is
 still pending, and until the channel is stopped or its start is refused. The
 state field reads waiting from the take (a read that follows the ``GO``
@@ -353,7 +363,10 @@ cycle never reaches the commit. ``ARM`` stays set after the boundary until
 the loop engine has taken the dump that ends the old integration, and reads
 zero from then on, at most 800 cycles after the read stage of that
 integration's last sample. Writing ``ARM`` while it is set changes nothing.
-``ARM`` on an idle channel is refused.
+``ARM`` on an idle channel is refused. An ``ARM`` write to a channel that
+has loaded its start is refused when the armed ``INT_LEN`` times the
+channel's running ``L`` is below 4 (see `Start`_). An ``ARM`` written
+before the load is checked at the load.
 
 Stop
 ~~~~
@@ -450,7 +463,7 @@ Global registers (0x00000)
      - bit 0 ``SLIP``, 1 ``LATE_START``, 2 ``DUMP_RING``, 3 ``MEAS_RING``,
        4 ``DUMP_ERROR``, 5 ``MEAS_ERROR``, 6 ``EPOCH_DROP``, 7
        ``ACQ_DONE``, 8 ``HANDOFF_FAIL``, 9 ``HIST0``, 10 ``HIST1``, 11
-       ``TIME_MARK``, 12 ``DUMP_DROP``
+       ``TIME_MARK``, 12 ``DUMP_DROP``, 13 ``REFUSED``
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
@@ -533,6 +546,10 @@ second and 64 to 95 in the third.
      - ``CH_LATE``
      - W1C
      - Late-start status
+   * - 0x640 to 0x648
+     - ``CH_REFUSED``
+     - W1C
+     - Set when the channel's start is refused for a short integration
    * - 0x630
      - ``LATENCY_MAX``
      - RO
@@ -563,9 +580,9 @@ Channel descriptors (0x01000)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Channel ``c`` has 32 words at ``0x1000 + 0x80 x c``. Words 0x04 to 0x38
-are the start group, taken at the load of a start. Words 0x40 to 0x60 are
+are the start group, taken at the load of a start. Words 0x40 to 0x64 are
 the update group, taken at the load of a start and read by each ``ARM``
-write for its commit. Words 0x3C and 0x64 to 0x7C are unmapped. All
+write for its commit. Words 0x3C and 0x68 to 0x7C are unmapped. All
 descriptor words are RW unless stated and reset to zero. The start and
 update groups are cleared in the 48 cycles after the reset ends, and
 descriptor accesses and hand-offs wait until then.
@@ -636,7 +653,8 @@ descriptor accesses and hand-offs wait until then.
      - ``UPD_CTRL``
      - bit 0 ``LOAD_CARR``; bit 1 ``LOAD_CODE``; bits 12:8 ``INT_LEN`` (1 to
        20 code epochs); bits 21:16 ``SPACING`` (1 to 40); bit 24
-       ``CARR_MODE``; bit 25 ``CODE_MODE`` (0 hardware, 1 firmware)
+       ``CARR_MODE``; bit 25 ``CODE_MODE`` (0 hardware, 1 firmware); bits
+       31:27 ``CODE_MS`` (code period in ms, 0 taken as 1)
    * - 0x4C
      - ``LOOP_CFG0``
      - bits 15:0 ``PLL_K1``; bits 31:16 ``PLL_K2``
@@ -656,11 +674,16 @@ descriptor accesses and hand-offs wait until then.
      - ``LOOP_CFG5``
      - bits 15:0 ``CN0_OFF``; bits 23:16 ``CN0_WINDOW``; bits 31:24
        ``LOCK_COUNT``
+   * - 0x64
+     - ``LOOP_CFG6``
+     - bits 15:0 ``FLI_THRESH``
 
 The meaning of the loop fields is given in `Loop engine`_. Writes to the
 update group while ``ARM`` is set, and any write to a channel whose
 ``CH_POOL`` bit is set, are refused. ``INT_LEN`` of 0 or above 20 and
-``SPACING`` of 0 or above 40 are refused. Start-group writes to a waiting
+``SPACING`` of 0 or above 40 are refused, and so is a ``UPD_CTRL`` write
+whose integration time ``CODE_MS x INT_LEN`` (``CODE_MS`` of 0 taken as 1)
+is above 20 ms. Start-group writes to a waiting
 or active channel are accepted and take effect at the next start.
 
 Code SRAM window (0x10000)

@@ -12,9 +12,11 @@ All quantities are integers. ``a >>> n`` is an arithmetic right shift (the
 floor of ``a / 2^n``), ``a << n`` a left shift, and every intermediate result
 is exact unless a width or a saturation is stated. ``sat(a, lo, hi)`` clamps
 ``a`` to ``[lo, hi]``. ``bitlen(v)`` of an unsigned value is the number of
-bits up to and including its leading one (0 for zero). The engine takes one
-code epoch as 1 ms when it scales by the integration time, so for codes with
-a longer period you scale the gains and correct the C/N0 accordingly.
+bits up to and including its leading one (0 for zero). The integration time of a
+dump is ``t = CODE_MS x INT_LEN`` in ms (``CODE_MS`` and ``INT_LEN`` of 0
+taken as 1), from 1 to 20, and it scales the frequency discriminator and
+the C/N0 estimate. The gains carry the integration time as given in
+`Carrier loop`_.
 
 Inputs and state
 ~~~~~~~~~~~~~~~~
@@ -25,8 +27,8 @@ integration ran under, ``INT_LEN``, ``DISC`` and both loop modes. Only the
 early, prompt and late correlations (``IE, QE, IP, QP, IL, QL``) enter the
 loops.
 
-The loop configuration words ``LOOP_CFG0`` to ``LOOP_CFG5`` that apply to a
-dump are those the integration ran under: the words taken by the channel's
+The loop configuration words ``LOOP_CFG0`` to ``LOOP_CFG6`` and
+``CODE_MS`` that apply to a dump are those the integration ran under: the words taken by the channel's
 start, or by the ``ARM`` whose commit began the integration. They do not
 travel with the dump. Each start and ``ARM`` fetch writes them into one of
 three configuration entries that the loop engine keeps for the channel, and
@@ -82,17 +84,17 @@ The engine keeps the following state per channel.
      - C/N0 window sums (signed, signed, unsigned)
    * - ``cgen``, ``kgen``, ``cmode``, ``kmode``, ``ilen``
      - 4, 4, 1, 1, 5
-     - Carrier and code generation counts, loop modes and ``INT_LEN`` of
-       the previous dump
+     - Carrier and code generation counts, loop modes and integration time
+       ``t`` of the previous dump
 
 Order of processing
 ~~~~~~~~~~~~~~~~~~~
 
 For each dump the engine applies, in this order: the reseed rule, the
-``INT_LEN`` rule, the zero-power test, the discriminators, the lock
+integration time rule, the zero-power test, the discriminators, the lock
 detectors, the C/N0 window, the carrier loop, the code loop, and finally it
 stores the state and sends the update and the record. It then stores the
-dump's generation counts, loop modes and ``INT_LEN`` and sets ``valid``.
+dump's generation counts, loop modes and ``t`` and sets ``valid``.
 
 Reseed
 ~~~~~~
@@ -109,10 +111,10 @@ When either loop is reseeded, or ``valid`` is clear, the engine also clears
 the FLL history (``hvalid = 0``), the lock counters and flags, the C/N0
 window (``wcnt = 0``, sums zero) and ``cn0``.
 
-Integration length change
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Integration time change
+~~~~~~~~~~~~~~~~~~~~~~~
 
-When ``valid`` is set and the dump's ``INT_LEN`` differs from ``ilen``, the
+When ``valid`` is set and the dump's ``t`` differs from ``ilen``, the
 engine clears the FLL history, sets ``pcnt`` and ``fcnt`` to zero and
 restarts the C/N0 window (``wcnt = 0``, sums zero). The integrators, the
 lock flags and ``cn0`` are kept, so the next update reports the last values
@@ -133,14 +135,15 @@ Normalization
 ~~~~~~~~~~~~~
 
 The six loop correlations share one shift. With
-``n = bitlen(max(|IE|, |QE|, |IP|, |QP|, |IL|, |QL|))`` the shift is
-``s = max(0, n - 15)``, and each value ``v`` becomes ``v >>> s``, a 16-bit
-signed value. The normalized prompt is written ``(pI, pQ)`` and the
+``n = bitlen(max(|IE|, |QE|, |IP|, |QP|, |IL|, |QL|))`` each value ``v``
+becomes ``v >>> (n - 15)`` when ``n >= 15`` and ``v << (15 - n)`` when
+``n < 15``, a 16-bit signed value whose largest magnitude is at least
+2\ :sup:`14` unless all six are zero. The normalized prompt is written ``(pI, pQ)`` and the
 normalized early and late ``(eI, eQ)`` and ``(lI, lQ)``.
 
 The same rule normalizes any pair ``(x, y)`` for the CORDIC: with
-``n = bitlen(max(|x|, |y|))`` and ``s = max(0, n - 15)``, the pair becomes
-``(x >>> s, y >>> s)``.
+``n = bitlen(max(|x|, |y|))``, the pair is shifted right by ``n - 15`` or
+left by ``15 - n`` in the same way.
 
 CORDIC
 ~~~~~~
@@ -192,12 +195,11 @@ The frequency discriminator ``FD`` uses the previous normalized prompt. If
 * ``cross = hI x pQ - hQ x pI`` and ``dot = hI x pI + hQ x pQ``
 * ``dtheta`` is the circular vectoring angle of the normalized pair
   ``(dot, cross)``, in the same quadrant mode as ``PD``
-* ``FD = (dtheta x R[INT_LEN] + 2^15) >>> 16``, with
+* ``FD = (dtheta x R[t] + 2^15) >>> 16``, with
   ``R[n] = round(65536 / n)`` (``R[1] = 65536``)
 
-``FD`` is the phase change per code epoch in units of 2\ :sup:`-16` cycle,
-that is 1,000 / 65,536 Hz per unit for 1 ms epochs. An ``INT_LEN`` of 0 is
-taken as 1 wherever ``INT_LEN`` indexes a table.
+``FD`` is the phase change per ms in units of 2\ :sup:`-16` cycle, that is
+1,000 / 65,536 Hz per unit, for every code period.
 
 The code discriminator ``CD`` is the normalized early-minus-late envelope.
 ``mE`` and ``mL`` are the circular vectoring magnitudes of ``(eI, eQ)`` and
@@ -214,7 +216,7 @@ Lock detectors
 
 Each of phase and frequency lock has an up and down counter with hysteresis.
 ``N`` is ``LOCK_COUNT``, with 0 taken as 1. A dump is in phase when
-``|PD| <= PLI_THRESH`` and in frequency when ``|FD| <= PLI_THRESH`` (both
+``|PD| <= PLI_THRESH`` and in frequency when ``|FD| <= FLI_THRESH`` (both
 compared as unsigned magnitudes). For each counter:
 
 * a dump that passes sets ``cnt = min(cnt + 1, N)``, and the flag is set if
@@ -258,7 +260,7 @@ When ``wcnt`` then reaches ``M`` or more, the window completes and
   ``(x, y)``
 * ``A = (q << m) - 65536`` and ``B = (1 << (m + 16)) - (q << m)``
 * ``cn0 = 0`` if ``A <= 0``, ``cn0 = 65535`` if ``B <= 0``, and
-  otherwise ``cn0 = sat(LOG(A) - LOG(B) + C[INT_LEN], 0, 65535)``
+  otherwise ``cn0 = sat(LOG(A) - LOG(B) + C[t], 0, 65535)``
 
 ``A / B`` is ``(mu - 1) / (M - mu)`` for the ratio ``mu = M q / 2^16``.
 ``LOG(v)`` of a positive value is ``10 log10(v)`` in 8.8 format from two
@@ -267,7 +269,7 @@ one (``(v << 6) >> k`` taken modulo 64),
 ``LOG(v) = E[k] + F[f]``, where ``E[k] = round(2560 k log10(2))`` and
 ``F[f] = round(2560 log10(1 + f / 64))``.
 ``C[n] = round(256 (30 - 10 log10(n)))`` converts the ratio per dump into
-dB-Hz for an integration of ``n`` epochs of 1 ms. All tables round half
+dB-Hz for an integration of ``n`` ms. All tables round half
 away from zero.
 
 Carrier loop
@@ -341,7 +343,8 @@ taken. The record is offered for one cycle with the update; if
 ``rec_ready`` is low in that cycle the record is dropped,
 ``LOOP_DROP_COUNT`` goes up by one (saturating) and ``IRQ_STATUS.DUMP_DROP``
 is set. A channel must not dump again within 150 cycles of its previous
-dump, which every code of at least 4 chips meets at any allowed code rate.
+dump, which every integration of at least 4 chips meets at any allowed code
+rate. The channel rules refuse a shorter integration (see `Start`_).
 The tracking soft reset discards every dump in the engine (no update or
 record follows for them) and clears ``valid`` for every channel.
 
