@@ -294,15 +294,16 @@ at most 200 cycles after the take. A start with ``START_AT_COUNT`` set and
 idle, its ``CH_LATE`` bit is set and ``IRQ_STATUS.LATE_START`` is set, at
 most 200 cycles after the take.
 
-An integration must span at least 4 chips (``INT_LEN x L >= 4``), because a
-channel must not dump again within 150 cycles of its previous dump (see
-`Loop engine`_), and 4 chips take longer than that at ``MaxCodeRate``. A
-start whose loaded ``CODE_LEN`` and ``INT_LEN`` break this rule, or whose
-pending ``ARM`` carries an ``INT_LEN`` that breaks it with the loaded
-``CODE_LEN``, is refused at the load: the channel returns to idle, ``ARM``
-clears, its ``CH_REFUSED`` bit is set and ``IRQ_STATUS.REFUSED`` is set, at
+An integration must span at least 20 chips (``INT_LEN x L >= 20``, with
+``INT_LEN`` of 0 taken as 1), because the dumps of one channel must be at
+least 76 frames apart (see `Loop engine`_), and 20 chips take 76.9 frames
+at ``MaxCodeRate``. A start whose loaded ``CODE_LEN`` and ``INT_LEN`` break
+this rule, or whose pending ``ARM`` carries an ``INT_LEN`` that breaks it
+with the loaded ``CODE_LEN``, is refused at the load: the channel returns to
+idle, its ``CH_REFUSED`` bit is set and ``IRQ_STATUS.REFUSED`` is set, at
 most 200 cycles after the take. A start that is both late and short sets
-both status bits.
+both status bits. Every refused start, late or short, clears ``ARM`` and
+discards the armed update group.
 
 ``GO`` reads 1 from the cycle after the write completes, while the start is
 still pending, and until the channel is stopped or its start is refused. The
@@ -365,8 +366,9 @@ zero from then on, at most 800 cycles after the read stage of that
 integration's last sample. Writing ``ARM`` while it is set changes nothing.
 ``ARM`` on an idle channel is refused. An ``ARM`` write to a channel that
 has loaded its start is refused when the armed ``INT_LEN`` times the
-channel's running ``L`` is below 4 (see `Start`_). An ``ARM`` written
-before the load is checked at the load.
+channel's running ``L`` is below 20 (see `Start`_). An ``ARM`` written
+between ``GO`` and the load is checked exactly once, either at the load or
+at its own write; which of the two is free.
 
 Stop
 ~~~~
@@ -549,7 +551,8 @@ second and 64 to 95 in the third.
    * - 0x640 to 0x648
      - ``CH_REFUSED``
      - W1C
-     - Set when the channel's start is refused for a short integration
+     - Set when the channel's start is refused for an integration of fewer
+       than 20 chips
    * - 0x630
      - ``LATENCY_MAX``
      - RO

@@ -141,9 +141,10 @@ becomes ``v >>> (n - 15)`` when ``n >= 15`` and ``v << (15 - n)`` when
 2\ :sup:`14` unless all six are zero. The normalized prompt is written ``(pI, pQ)`` and the
 normalized early and late ``(eI, eQ)`` and ``(lI, lQ)``.
 
-The same rule normalizes any pair ``(x, y)`` for the CORDIC: with
+The same rule normalizes every pair ``(x, y)`` for circular vectoring: with
 ``n = bitlen(max(|x|, |y|))``, the pair is shifted right by ``n - 15`` or
-left by ``15 - n`` in the same way.
+left by ``15 - n`` in the same way. The operands of linear vectoring keep
+the rules given where they are used.
 
 CORDIC
 ~~~~~~
@@ -199,7 +200,7 @@ The frequency discriminator ``FD`` uses the previous normalized prompt. If
   ``R[n] = round(65536 / n)`` (``R[1] = 65536``)
 
 ``FD`` is the phase change per ms in units of 2\ :sup:`-16` cycle, that is
-1,000 / 65,536 Hz per unit, for every code period.
+1,000 / 65,536 Hz per unit, for a code whose period is ``CODE_MS`` ms.
 
 The code discriminator ``CD`` is the normalized early-minus-late envelope.
 ``mE`` and ``mL`` are the circular vectoring magnitudes of ``(eI, eQ)`` and
@@ -342,9 +343,12 @@ The engine takes a dump at most every 8 cycles and sends its update at most
 taken. The record is offered for one cycle with the update; if
 ``rec_ready`` is low in that cycle the record is dropped,
 ``LOOP_DROP_COUNT`` goes up by one (saturating) and ``IRQ_STATUS.DUMP_DROP``
-is set. A channel must not dump again within 150 cycles of its previous
-dump, which every integration of at least 4 chips meets at any allowed code
-rate. The channel rules refuse a shorter integration (see `Start`_).
+is set. The dumps of one channel must be at least 76 frames (912 cycles) apart,
+so that the dump queue has handed every other channel's dump of the same
+sample to the engine (96 dumps at one per 8 cycles) and the engine has
+stored the channel's state before its next dump. Every integration of at
+least 20 chips meets this at any allowed code rate, and the channel rules
+refuse a shorter one (see `Start`_).
 The tracking soft reset discards every dump in the engine (no update or
 record follows for them) and clears ``valid`` for every channel.
 
