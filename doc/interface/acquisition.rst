@@ -204,10 +204,10 @@ is ``floor(X / 2^32) mod L``. The descriptor's fields are:
      - ``R``
    * - ``LOAD_CARR``, ``LOAD_CODE``
      - 1
-   * - ``INT_LEN``, ``SPACING``, ``CARR_MODE``, ``CODE_MODE``
+   * - ``INT_LEN``, ``SPACING``, ``CARR_MODE``, ``CODE_MODE``, ``CODE_MS``
      - ``HO_UPD``
    * - Loop configuration
-     - ``HO_LOOP_CFG0`` to ``HO_LOOP_CFG5``
+     - ``HO_LOOP_CFG0`` to ``HO_LOOP_CFG6``
 
 The channel is written and started as if by ``GO`` with
 ``START_AT_COUNT`` set, and its ``CH_POOL`` bit is cleared. ``STATUS``
@@ -319,7 +319,8 @@ Registers are RW and reset to zero unless stated.
      - ``HO_UPD``
      - RW
      - bits 12:8 ``INT_LEN``; bits 21:16 ``SPACING``; bit 24
-       ``CARR_MODE``; bit 25 ``CODE_MODE``, as in ``UPD_CTRL``
+       ``CARR_MODE``; bit 25 ``CODE_MODE``; bits 31:27 ``CODE_MS``, as in
+       ``UPD_CTRL`` and refused by the same rules
    * - 0x53C
      - ``HO_CARR_RATE``
      - RW
@@ -337,10 +338,10 @@ Registers are RW and reset to zero unless stated.
      - ``HO_CODE_STEP``
      - RW
      - Signed code rate per bin step, same unit
-   * - 0x54C to 0x560
-     - ``HO_LOOP_CFG0`` to ``HO_LOOP_CFG5``
+   * - 0x54C to 0x564
+     - ``HO_LOOP_CFG0`` to ``HO_LOOP_CFG6``
      - RW
-     - As ``LOOP_CFG0`` to ``LOOP_CFG5`` of a descriptor
+     - As ``LOOP_CFG0`` to ``LOOP_CFG6`` of a descriptor
    * - 0x570
      - ``ACQ_STATUS``
      - RO
