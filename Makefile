@@ -10,6 +10,15 @@ VERILATOR ?= verilator
 YOSYS  ?= yosys
 SLANG  ?= slang
 
+# Share one compiler cache between the Verilator builds and the mutant copies, whose generated sources
+# differ from the original only in the mutated module
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+endif
+
 # Shipped builds as top:filelist
 include rtl/builds.mk
 
