@@ -185,6 +185,8 @@ package olt_pkg;
 
   // Loop configuration, kept per channel in the loop engine
   typedef struct packed {
+    logic [EpochWidth-1:0] code_ms;
+    logic [15:0] fli_thresh;
     logic [7:0] lock_count;
     logic [7:0] cn0_window;
     logic [15:0] cn0_off;

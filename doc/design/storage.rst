@@ -36,7 +36,7 @@ behavioural arrays, which read the old word when a read and a write meet.
      - 1
      - Integrators and detector state of ``olt_loop``
    * - Shadow descriptors
-     - 2 x 48 x 736
+     - 2 x 48 x 768
      - 1 each
      - Descriptor rows, lanes 0 to 3 and lanes 4 to 7
    * - Armed fields
@@ -44,7 +44,7 @@ behavioural arrays, which read the old word when a read and a write meet.
      - 1R1W each
      - Boundary fields of an armed channel
    * - Loop configuration
-     - 288 x 192
+     - 288 x 213
      - 1R1W
      - Three entries a channel in ``olt_loop``
    * - Dump queue
@@ -72,7 +72,7 @@ behavioural arrays, which read the old word when a read and a write meet.
 Shadow descriptors
 ~~~~~~~~~~~~~~~~~~
 
-A channel's 23 descriptor words are one row of 736 bits. Lanes 0 to 3 use
+A channel's 24 descriptor words are one row of 768 bits. Lanes 0 to 3 use
 bank 0 and lanes 4 to 7 bank 1, each a one-port RAM of 48 rows. A row is
 read or written whole in one cycle. A register write of one word is a
 read-modify-write: the row is read, the word is merged with its reserved bits
@@ -156,7 +156,8 @@ and that a load consumes a staging register filled for its own channel.
 Loop configuration
 ~~~~~~~~~~~~~~~~~~
 
-The 192 bits of loop gains and thresholds no longer pass through the lane.
+The 213 bits of loop gains, thresholds and ``CODE_MS`` do not pass through
+the lane.
 ``olt_loop`` keeps three entries per channel in a 1R1W RAM of 288 words, and
 each dump carries a two-bit selector that names the entry its integration ran
 under. Every start fetch and ``ARM`` fetch writes the configuration from the

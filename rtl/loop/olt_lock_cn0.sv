@@ -12,9 +12,10 @@ module olt_lock_cn0
     input  olt_corr_t                        prompt_i,
     input  logic                             zero_i,
     input  olt_disc_e                        disc_i,
-    input  logic            [EpochWidth-1:0] int_len_i,
     input  logic            [           7:0] cn0_window_i,
     input  olt_lock_state_t                  state_i,
+    input  logic            [EpochWidth-1:0] integration_time_i,
+    input  logic                             time_change_i,
     input  olt_loop_cfg_t                    cfg_i,
     input  logic signed     [ DiscWidth-1:0] phase_i,
     input  logic signed     [ DiscWidth-1:0] freq_i,
@@ -81,6 +82,8 @@ module olt_lock_cn0
     olt_lock_stage_t first;
     logic [5:0] length;
     logic [WindowShiftWidth-1:0] shift;
+    logic signed [NormWidth-1:0] window_i;
+    logic signed [NormWidth-1:0] window_q;
     logic [3:0] window_length;
     logic [8:0] count_next;
     logic [PowerWidth:0] power_next;
@@ -99,7 +102,6 @@ module olt_lock_cn0
     first = '0;
     first.zero = zero_i;
     first.disc = disc_i;
-    first.int_len = (int_len_i == '0) ? 5'd1 : int_len_i;
     first.st = state_i;
     first.raw_i = prompt_i.i;
     first.raw_q = prompt_i.q;
@@ -118,20 +120,41 @@ module olt_lock_cn0
       stage_d[2].window_log = 3'(window_length - 4'd1);
     end
 
-    // Choose the window shift and scale the prompt
+    // Scale the prompt by the window's shift and by a fresh one. The integration time rule,
+    // known a cycle later, may restart the window, so both are kept until then.
     length = bit_length(32'(stage_q[1].max_abs));
-    shift  = stage_q[1].st.wshift;
-    if ((stage_q[1].st.wcnt == '0) && !stage_q[1].zero) begin
-      shift = (length > 6'd12) ? WindowShiftWidth'(length - 6'd12) : '0;
-    end
-    stage_d[2].st.wshift = shift;
-    stage_d[2].ci = sat_norm(stage_q[1].raw_i >>> shift);
-    stage_d[2].cq = sat_norm(stage_q[1].raw_q >>> shift);
+    shift = (length > 6'd12) ? WindowShiftWidth'(length - 6'd12) : '0;
+    stage_d[2].window_start = stage_q[1].st.wcnt == '0;
+    stage_d[2].fresh_shift = shift;
+    stage_d[2].fresh_ci = sat_norm(stage_q[1].raw_i >>> shift);
+    stage_d[2].fresh_cq = sat_norm(stage_q[1].raw_q >>> shift);
+    stage_d[2].ci = sat_norm(stage_q[1].raw_i >>> stage_q[1].st.wshift);
+    stage_d[2].cq = sat_norm(stage_q[1].raw_q >>> stage_q[1].st.wshift);
 
-    // Remove the data sign
+    // Restart the windows on an integration time change
+    stage_d[3].integration_time = integration_time_i;
+    if (time_change_i) begin
+      stage_d[3].st.pcnt  = '0;
+      stage_d[3].st.fcnt  = '0;
+      stage_d[3].st.wcnt  = '0;
+      stage_d[3].st.sum_i = '0;
+      stage_d[3].st.sum_q = '0;
+      stage_d[3].st.power = '0;
+    end
+
+    // Pick the window shift and remove the data sign
+    window_i = stage_q[2].ci;
+    window_q = stage_q[2].cq;
+    if ((stage_q[2].window_start || time_change_i) && !stage_q[2].zero) begin
+      window_i = stage_q[2].fresh_ci;
+      window_q = stage_q[2].fresh_cq;
+      stage_d[3].st.wshift = stage_q[2].fresh_shift;
+    end
+    stage_d[3].ci = window_i;
+    stage_d[3].cq = window_q;
     if (stage_q[2].disc == DiscCostas) begin
-      stage_d[3].ci = stage_q[2].ci[NormWidth-1] ? -stage_q[2].ci : stage_q[2].ci;
-      stage_d[3].cq = stage_q[2].ci[NormWidth-1] ? -stage_q[2].cq : stage_q[2].cq;
+      stage_d[3].ci = window_i[NormWidth-1] ? -window_i : window_i;
+      stage_d[3].cq = window_i[NormWidth-1] ? -window_q : window_q;
     end
 
     // Add to the window sums
@@ -206,7 +229,7 @@ module olt_lock_cn0
     // Form C/N0 in dB-Hz
     level = $signed({2'b00, stage_q[StageRatioDone+3].num_log}) -
         $signed({2'b00, stage_q[StageRatioDone+3].den_log}) +
-        $signed(18'(cn0_offset(stage_q[StageRatioDone+3].int_len)));
+        $signed(18'(cn0_offset(stage_q[StageRatioDone+3].integration_time)));
     if (stage_q[StageRatioDone+3].num <= 0) begin
       stage_d[StageCn0].cn0_new = '0;
     end else if (stage_q[StageRatioDone+3].den <= 0) begin
@@ -246,7 +269,7 @@ module olt_lock_cn0
         step = step_lock(
           stage_q[StageLock].st.fcnt,
           stage_q[StageLock].st.lock.freq,
-          freq_abs <= cfg_i.pli_thresh,
+          freq_abs <= cfg_i.fli_thresh,
           limit
         );
         stage_d[StageLock+1].st.fcnt = step[CountByteWidth-1:0];

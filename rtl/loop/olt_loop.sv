@@ -33,6 +33,8 @@ module olt_loop
     logic [ChannelWidth-1:0] channel;
     logic [TagWidth-1:0] tag;
     logic zero;
+    logic [EpochWidth-1:0] integration_time;
+    logic time_change;
   } top_stage_t;
 
   // Service grid
@@ -78,9 +80,16 @@ module olt_loop
   logic carr_reseed;
   logic code_reseed;
   logic clear_all;
-  logic clear_windows;
   olt_hist_t hist_eff;
   olt_lock_state_t lock_eff;
+
+  // Stage 1 integration time
+  logic [EpochWidth-1:0] prev_time_q;
+  logic [EpochWidth-1:0] code_ms;
+  logic [EpochWidth-1:0] int_len;
+  logic [2*EpochWidth-1:0] time_product;
+  logic [EpochWidth-1:0] integration_time;
+  logic time_change;
 
   // Unit results
   olt_cordic_req_t disc_cordic_req;
@@ -138,10 +147,14 @@ module olt_loop
       stage_q[0].tag <= tag_q;
     end
     stage_q[0].zero <= '0;
+    stage_q[0].integration_time <= '0;
+    stage_q[0].time_change <= '0;
     for (int unsigned s = 1; s <= LastStage; s++) begin
       stage_q[s] <= stage_q[s-1];
     end
     stage_q[1].zero <= zero_power;
+    stage_q[2].integration_time <= integration_time;
+    stage_q[2].time_change <= time_change;
   end
 
   // Report a commit dump in its accept cycle
@@ -267,65 +280,83 @@ module olt_loop
         (!chan_valid || (dump_q.code_gen != state_rdata.code_gen) ||
          (state_rdata.code_mode == LoopFirmware));
     clear_all = !chan_valid || carr_reseed || code_reseed;
-    clear_windows = clear_all || (dump_q.int_len != state_rdata.int_len);
 
-    hist_eff.hvalid = state_rdata.hvalid && !clear_windows && !zero_power;
+    hist_eff.hvalid = state_rdata.hvalid && !clear_all && !zero_power;
     hist_eff.hist_i = state_rdata.hist_i;
     hist_eff.hist_q = state_rdata.hist_q;
 
-    lock_eff.pcnt = clear_windows ? '0 : state_rdata.pcnt;
-    lock_eff.fcnt = clear_windows ? '0 : state_rdata.fcnt;
+    lock_eff.pcnt = clear_all ? '0 : state_rdata.pcnt;
+    lock_eff.fcnt = clear_all ? '0 : state_rdata.fcnt;
     lock_eff.lock = clear_all ? '0 : state_rdata.lock;
     lock_eff.cn0 = clear_all ? '0 : state_rdata.cn0;
-    lock_eff.wcnt = clear_windows ? '0 : state_rdata.wcnt;
+    lock_eff.wcnt = clear_all ? '0 : state_rdata.wcnt;
     lock_eff.wshift = state_rdata.wshift;
-    lock_eff.sum_i = clear_windows ? '0 : state_rdata.sum_i;
-    lock_eff.sum_q = clear_windows ? '0 : state_rdata.sum_q;
-    lock_eff.power = clear_windows ? '0 : state_rdata.power;
+    lock_eff.sum_i = clear_all ? '0 : state_rdata.sum_i;
+    lock_eff.sum_q = clear_all ? '0 : state_rdata.sum_q;
+    lock_eff.power = clear_all ? '0 : state_rdata.power;
+  end
+
+  // Form the integration time once the configuration entry has been read. Its change rule
+  // reaches the units in stage 2, ahead of the first use of the windows and the history.
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      prev_time_q <= state_rdata.int_len;
+    end
+  end
+
+  always_comb begin
+    code_ms = (cfg_rdata.code_ms == '0) ? EpochWidth'(1) : cfg_rdata.code_ms;
+    int_len = (dump_q.int_len == '0) ? EpochWidth'(1) : dump_q.int_len;
+    time_product = (2 * EpochWidth)'(code_ms) * (2 * EpochWidth)'(int_len);
+    integration_time = (time_product[2*EpochWidth-1:EpochWidth] != '0) ? '1 :
+        time_product[EpochWidth-1:0];
+    time_change = integration_time != prev_time_q;
   end
 
   // Discriminators
   olt_loop_disc u_disc (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (1'b0),
-      .start_i      (valid_q[0]),
-      .corr_i       (dump_q.corr),
-      .zero_i       (zero_power),
-      .disc_i       (dump_q.disc),
-      .int_len_i    (dump_q.int_len),
-      .hist_i       (hist_eff),
-      .cordic_req_o (disc_cordic_req),
-      .cordic_rsp_i (cordic_rsp),
-      .phase_o      (phase_disc),
-      .freq_o       (freq_disc),
-      .freq_hold_o  (freq_hold),
-      .code_o       (code_disc),
-      .phase_final_o(phase_final),
-      .freq_final_o (freq_final),
-      .code_final_o (code_final),
-      .hist_o       (hist_final)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (1'b0),
+      .start_i           (valid_q[0]),
+      .corr_i            (dump_q.corr),
+      .zero_i            (zero_power),
+      .disc_i            (dump_q.disc),
+      .hist_i            (hist_eff),
+      .integration_time_i(stage_q[2].integration_time),
+      .time_change_i     (stage_q[2].time_change),
+      .cordic_req_o      (disc_cordic_req),
+      .cordic_rsp_i      (cordic_rsp),
+      .phase_o           (phase_disc),
+      .freq_o            (freq_disc),
+      .freq_hold_o       (freq_hold),
+      .code_o            (code_disc),
+      .phase_final_o     (phase_final),
+      .freq_final_o      (freq_final),
+      .code_final_o      (code_final),
+      .hist_o            (hist_final)
   );
 
   // Lock detectors and C/N0
   olt_lock_cn0 u_lock (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .start_i     (valid_q[0]),
-      .prompt_i    (dump_q.corr[TapPrompt]),
-      .zero_i      (zero_power),
-      .disc_i      (dump_q.disc),
-      .int_len_i   (dump_q.int_len),
-      .cn0_window_i(cfg_rdata.cn0_window),
-      .state_i     (lock_eff),
-      .cfg_i       (cfg_hold_rdata),
-      .phase_i     (phase_disc),
-      .freq_i      (freq_disc),
-      .freq_hold_i (freq_hold),
-      .cordic_req_o(lock_cordic_req),
-      .cordic_rsp_i(cordic_rsp),
-      .state_o     (lock_final)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (1'b0),
+      .start_i           (valid_q[0]),
+      .prompt_i          (dump_q.corr[TapPrompt]),
+      .zero_i            (zero_power),
+      .disc_i            (dump_q.disc),
+      .cn0_window_i      (cfg_rdata.cn0_window),
+      .state_i           (lock_eff),
+      .integration_time_i(stage_q[2].integration_time),
+      .time_change_i     (stage_q[2].time_change),
+      .cfg_i             (cfg_hold_rdata),
+      .phase_i           (phase_disc),
+      .freq_i            (freq_disc),
+      .freq_hold_i       (freq_hold),
+      .cordic_req_o      (lock_cordic_req),
+      .cordic_rsp_i      (cordic_rsp),
+      .state_o           (lock_final)
   );
 
   // Loop filters
@@ -385,7 +416,7 @@ module olt_loop
     state_wdata.code_gen = buffer_rdata.code_gen;
     state_wdata.carr_mode = buffer_rdata.carr_mode;
     state_wdata.code_mode = buffer_rdata.code_mode;
-    state_wdata.int_len = buffer_rdata.int_len;
+    state_wdata.int_len = stage_q[StageWrite].integration_time;
   end
 
   // Clear the channel valid vector a fixed time after a tracking soft reset. Dumps taken
@@ -533,6 +564,10 @@ module olt_loop
       cordic_schedule_a,
       !(valid_q[StagePromptAngle+CordicLatency] || valid_q[StageEarlyMag+CordicLatency] || valid_q[StageLateMag+CordicLatency] || valid_q[StageFllAngle+CordicLatency]) || cordic_rsp_valid,
       clk_i, rst_ni)
+
+  // The register rules keep the integration time within the tables
+  `OLT_ASSERT(integration_time_a, !valid_q[1] || (time_product[2*EpochWidth-1:EpochWidth] == '0),
+              clk_i, rst_ni)
 
   // Dumps and register requests hold while they wait
   `OLT_ASSERT_STABLE_VALID(dump_stable_a, dump_valid_i, dump_ready_o, dump_i, clk_i, rst_ni)

@@ -12,8 +12,9 @@ module olt_loop_disc
     input  olt_corr_t       [   NumTaps-1:0] corr_i,
     input  logic                             zero_i,
     input  olt_disc_e                        disc_i,
-    input  logic            [EpochWidth-1:0] int_len_i,
     input  olt_hist_t                        hist_i,
+    input  logic            [EpochWidth-1:0] integration_time_i,
+    input  logic                             time_change_i,
     output olt_cordic_req_t                  cordic_req_o,
     input  olt_cordic_rsp_t                  cordic_rsp_i,
     output logic signed     [ DiscWidth-1:0] phase_o,
@@ -52,8 +53,10 @@ module olt_loop_disc
 
   always_comb begin
     olt_disc_stage_t first;
-    logic [5:0] length;
-    logic [5:0] shift;
+    logic [LengthWidth-1:0] length;
+    logic signed [AccWidth+NormWidth-2:0] corr_wide;
+    logic signed [3*NormWidth-1:0] pair_x;
+    logic signed [3*NormWidth-1:0] pair_y;
     logic signed [ProductWidth-1:0] rounded;
     logic signed [QuotWidth-1:0] quotient;
 
@@ -61,7 +64,6 @@ module olt_loop_disc
     first = '0;
     first.zero = zero_i;
     first.disc = disc_i;
-    first.int_len = int_len_i;
     first.hist = hist_i;
     first.raw[RawEarlyI] = corr_i[TapEarly].i;
     first.raw[RawEarlyQ] = corr_i[TapEarly].q;
@@ -79,12 +81,18 @@ module olt_loop_disc
       stage_d[s+1] = stage_q[s];
     end
 
-    // Normalize the six correlations
+    // Normalize the six correlations. Shifting the value placed 15 bits up right by its bit
+    // length gives the right shift above 15 bits and the left shift below in one shifter.
     length = bit_length(32'(stage_q[1].max_abs));
-    shift  = (length > 6'd15) ? length - 6'd15 : '0;
     for (int unsigned k = 0; k < 6; k++) begin
-      stage_d[2].norm[k] = NormWidth'($signed(stage_q[1].raw[k]) >>> shift);
+      corr_wide = {stage_q[1].raw[k], 15'd0};
+      corr_wide = corr_wide >>> length;
+      stage_d[2].norm[k] = corr_wide[NormWidth-1:0];
     end
+
+    // Take the integration time and apply its change rule
+    stage_d[3].integration_time = integration_time_i;
+    stage_d[3].hist.hvalid = stage_q[2].hist.hvalid && !time_change_i;
 
     // Form cross_prod and dot_prod products against the history
     stage_d[5].prod_a = 32'(product);
@@ -92,14 +100,17 @@ module olt_loop_disc
     stage_d[7].prod_a = 32'(product);
     stage_d[8].dot_prod = 33'(stage_q[7].prod_a) + 33'(product);
 
-    // Normalize the FLL pair
+    // Normalize the FLL pair, with the shifter in a stage of its own
     stage_d[9].pair_max = (stage_q[8].cross_prod[32] ? 32'(-stage_q[8].cross_prod) :
                            32'(stage_q[8].cross_prod)) |
         (stage_q[8].dot_prod[32] ? 32'(-stage_q[8].dot_prod) : 32'(stage_q[8].dot_prod));
-    length = bit_length(stage_q[9].pair_max);
-    shift = (length > 6'd15) ? length - 6'd15 : '0;
-    stage_d[10].fll_x = NormWidth'(stage_q[9].dot_prod >>> shift);
-    stage_d[10].fll_y = NormWidth'(stage_q[9].cross_prod >>> shift);
+    stage_d[10].pair_length = bit_length(stage_q[9].pair_max);
+    pair_x = {stage_q[10].dot_prod, 15'd0};
+    pair_y = {stage_q[10].cross_prod, 15'd0};
+    pair_x = pair_x >>> stage_q[10].pair_length;
+    pair_y = pair_y >>> stage_q[10].pair_length;
+    stage_d[11].fll_x = pair_x[NormWidth-1:0];
+    stage_d[11].fll_y = pair_y[NormWidth-1:0];
 
     // Take the prompt angle and the early and late magnitudes
     stage_d[StagePhaseDisc].phase = stage_q[StagePhaseDisc-1].zero ? '0 : cordic_rsp_i.angle;
@@ -109,7 +120,7 @@ module olt_loop_disc
     stage_d[StagePhaseDisc+2].ratio_y = (MagWidth + 2)'(stage_q[StagePhaseDisc+1].mag_early) -
         (MagWidth + 2)'(cordic_rsp_i.magnitude);
 
-    // Scale the FLL angle by the integration length
+    // Scale the FLL angle by the integration time
     rounded = (product + ProductWidth'(32'sd32768)) >>> 16;
     if (stage_q[StageFreqDisc-1].zero || !stage_q[StageFreqDisc-1].hist.hvalid) begin
       stage_d[StageFreqDisc].freq = '0;
@@ -133,10 +144,8 @@ module olt_loop_disc
 
   // Share the multiplier by stage
   always_comb begin
-    logic [EpochWidth-1:0] len;
     mult_a = '0;
     mult_b = '0;
-    len = stage_q[StageFllAngle+CordicLatency].int_len;
     unique case (1'b1)
       valid_q[2]: begin
         mult_a = MultWidth'(stage_q[2].hist.hist_i);
@@ -156,7 +165,7 @@ module olt_loop_disc
       end
       valid_q[StageFllAngle+CordicLatency]: begin
         mult_a = MultWidth'(cordic_rsp_i.angle);
-        mult_b = MultWidth'(epoch_reciprocal((len == '0) ? 5'd1 : len));
+        mult_b = MultWidth'(time_reciprocal(stage_q[StageFllAngle+CordicLatency].integration_time));
       end
       default: begin
       end

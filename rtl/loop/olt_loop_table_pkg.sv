@@ -168,40 +168,40 @@ package olt_loop_table_pkg;
     endcase
   endfunction
 
-  function automatic logic [16:0] epoch_reciprocal(input logic [4:0] index);
+  function automatic logic [16:0] time_reciprocal(input logic [4:0] index);
     unique case (index)
-      5'd0:  epoch_reciprocal = 17'd65536;
-      5'd1:  epoch_reciprocal = 17'd65536;
-      5'd2:  epoch_reciprocal = 17'd32768;
-      5'd3:  epoch_reciprocal = 17'd21845;
-      5'd4:  epoch_reciprocal = 17'd16384;
-      5'd5:  epoch_reciprocal = 17'd13107;
-      5'd6:  epoch_reciprocal = 17'd10923;
-      5'd7:  epoch_reciprocal = 17'd9362;
-      5'd8:  epoch_reciprocal = 17'd8192;
-      5'd9:  epoch_reciprocal = 17'd7282;
-      5'd10: epoch_reciprocal = 17'd6554;
-      5'd11: epoch_reciprocal = 17'd5958;
-      5'd12: epoch_reciprocal = 17'd5461;
-      5'd13: epoch_reciprocal = 17'd5041;
-      5'd14: epoch_reciprocal = 17'd4681;
-      5'd15: epoch_reciprocal = 17'd4369;
-      5'd16: epoch_reciprocal = 17'd4096;
-      5'd17: epoch_reciprocal = 17'd3855;
-      5'd18: epoch_reciprocal = 17'd3641;
-      5'd19: epoch_reciprocal = 17'd3449;
-      5'd20: epoch_reciprocal = 17'd3277;
-      5'd21: epoch_reciprocal = 17'd3121;
-      5'd22: epoch_reciprocal = 17'd2979;
-      5'd23: epoch_reciprocal = 17'd2849;
-      5'd24: epoch_reciprocal = 17'd2731;
-      5'd25: epoch_reciprocal = 17'd2621;
-      5'd26: epoch_reciprocal = 17'd2521;
-      5'd27: epoch_reciprocal = 17'd2427;
-      5'd28: epoch_reciprocal = 17'd2341;
-      5'd29: epoch_reciprocal = 17'd2260;
-      5'd30: epoch_reciprocal = 17'd2185;
-      5'd31: epoch_reciprocal = 17'd2114;
+      5'd0:  time_reciprocal = 17'd65536;
+      5'd1:  time_reciprocal = 17'd65536;
+      5'd2:  time_reciprocal = 17'd32768;
+      5'd3:  time_reciprocal = 17'd21845;
+      5'd4:  time_reciprocal = 17'd16384;
+      5'd5:  time_reciprocal = 17'd13107;
+      5'd6:  time_reciprocal = 17'd10923;
+      5'd7:  time_reciprocal = 17'd9362;
+      5'd8:  time_reciprocal = 17'd8192;
+      5'd9:  time_reciprocal = 17'd7282;
+      5'd10: time_reciprocal = 17'd6554;
+      5'd11: time_reciprocal = 17'd5958;
+      5'd12: time_reciprocal = 17'd5461;
+      5'd13: time_reciprocal = 17'd5041;
+      5'd14: time_reciprocal = 17'd4681;
+      5'd15: time_reciprocal = 17'd4369;
+      5'd16: time_reciprocal = 17'd4096;
+      5'd17: time_reciprocal = 17'd3855;
+      5'd18: time_reciprocal = 17'd3641;
+      5'd19: time_reciprocal = 17'd3449;
+      5'd20: time_reciprocal = 17'd3277;
+      5'd21: time_reciprocal = 17'd3121;
+      5'd22: time_reciprocal = 17'd2979;
+      5'd23: time_reciprocal = 17'd2849;
+      5'd24: time_reciprocal = 17'd2731;
+      5'd25: time_reciprocal = 17'd2621;
+      5'd26: time_reciprocal = 17'd2521;
+      5'd27: time_reciprocal = 17'd2427;
+      5'd28: time_reciprocal = 17'd2341;
+      5'd29: time_reciprocal = 17'd2260;
+      5'd30: time_reciprocal = 17'd2185;
+      5'd31: time_reciprocal = 17'd2114;
     endcase
   endfunction
 

@@ -39,7 +39,7 @@ def main():
     out += case_function("log_exponent", 15, 5, log_exp) + [""]
     out += case_function("log_mantissa", 10, 6, log_mant) + [""]
     out += case_function("cn0_offset", 13, 5, cn0_offset) + [""]
-    out += case_function("epoch_reciprocal", 17, 5, recip) + [""]
+    out += case_function("time_reciprocal", 17, 5, recip) + [""]
     out.append("endpackage")
     path = sys.argv[1] if len(sys.argv) > 1 else "rtl/loop/olt_loop_table_pkg.sv"
     with open(path, "w") as handle:

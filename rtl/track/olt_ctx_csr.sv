@@ -114,8 +114,16 @@ module olt_ctx_csr
       visible_state = ChWait;
     end
   end
+
+  // Refuse an integration time CODE_MS x INT_LEN above 20 ms
+  logic [4:0] upd_code_ms;
+  logic [9:0] upd_time;
+
+  assign upd_code_ms = (csr_req_i.wdata[31:27] == '0) ? 5'd1 : csr_req_i.wdata[31:27];
+  assign upd_time = 10'(upd_code_ms) * 10'(csr_req_i.wdata[12:8]);
+
   assign upd_ctrl_bad = csr_req_i.wdata[12:8] == '0 || csr_req_i.wdata[12:8] > 5'd20 ||
-      csr_req_i.wdata[21:16] == '0 || csr_req_i.wdata[21:16] > 6'd40;
+      csr_req_i.wdata[21:16] == '0 || csr_req_i.wdata[21:16] > 6'd40 || upd_time > 10'd20;
 
   always_comb begin
     logic [NumChannels-1:0] flat;

@@ -17,7 +17,7 @@ package olt_track_pkg;
 
   // Descriptor words stored in the shadow, start group then update group
   localparam int unsigned NumStartWords = 14;
-  localparam int unsigned NumUpdateWords = 9;
+  localparam int unsigned NumUpdateWords = 10;
   localparam int unsigned NumDescWords = NumStartWords + NumUpdateWords;
   localparam int unsigned DescWordWidth = $clog2(NumDescWords);
   localparam int unsigned UpdateWordBase = NumStartWords;
@@ -41,13 +41,14 @@ package olt_track_pkg;
   localparam int unsigned WordCodeRate = 15;
   localparam int unsigned WordUpdCtrl = 16;
   localparam int unsigned WordLoopCfg0 = 17;
+  localparam int unsigned WordLoopCfg6 = 23;
 
   // Descriptor byte offsets inside a channel's window
   localparam logic [6:0] OffsetChCtrl = 7'h00;
   localparam logic [6:0] OffsetStartFirst = 7'h04;
   localparam logic [6:0] OffsetStartLast = 7'h38;
   localparam logic [6:0] OffsetUpdateFirst = 7'h40;
-  localparam logic [6:0] OffsetUpdateLast = 7'h60;
+  localparam logic [6:0] OffsetUpdateLast = 7'h64;
 
   // Channel register offsets in the 0x600 page
   localparam logic [7:0] OffsetChActive = 8'h00;
@@ -216,7 +217,8 @@ package olt_track_pkg;
       WordLfsr1State, WordLfsr2State: return 32'h0000_3FFF;
       WordStartChip: return 32'h001F_3FFF;
       WordStartSec: return 32'h0000_03FF;
-      WordUpdCtrl: return 32'h033F_1F03;
+      WordUpdCtrl: return 32'hFB3F_1F03;
+      WordLoopCfg6: return 32'h0000_FFFF;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
@@ -268,6 +270,8 @@ package olt_track_pkg;
     desc.update.carr_mode = olt_loop_mode_e'(words[WordUpdCtrl][24]);
     desc.update.code_mode = olt_loop_mode_e'(words[WordUpdCtrl][25]);
     desc.update.loop_cfg = olt_loop_cfg_t'({
+      words[WordUpdCtrl][31:27],
+      words[WordLoopCfg6][15:0],
       words[WordLoopCfg0+5],
       words[WordLoopCfg0+4],
       words[WordLoopCfg0+3],
@@ -312,7 +316,8 @@ package olt_track_pkg;
     words[WordCarrRate] = desc.update.carr_rate;
     words[WordCodeRate] = desc.update.code_rate;
     words[WordUpdCtrl] = {
-      6'd0,
+      desc.update.loop_cfg.code_ms,
+      1'd0,
       desc.update.code_mode,
       desc.update.carr_mode,
       2'd0,
@@ -323,10 +328,11 @@ package olt_track_pkg;
       desc.update.load_code,
       desc.update.load_carr
     };
-    loop_bits = desc.update.loop_cfg;
+    loop_bits = (6 * 32)'(desc.update.loop_cfg);
     for (int unsigned i = 0; i < 6; i++) begin
       words[WordLoopCfg0+i] = loop_bits[32*i+:32];
     end
+    words[WordLoopCfg6] = {16'd0, desc.update.loop_cfg.fli_thresh};
     return words;
   endfunction
 
