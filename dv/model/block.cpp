@@ -201,13 +201,9 @@ bool Block::apb_write(uint64_t cycle, uint32_t addr, uint32_t data) {
     }
     return true;
   }
-  if (word == 0x3C / 4 || word > 0x60 / 4) return false;
+  if (word == 0x3C / 4 || word > 0x64 / 4) return false;
   if (word == 0x44 / 4 && data > kMaxCodeRate) return false;
-  if (word == 0x48 / 4) {
-    uint32_t int_len = (data >> 8) & 0x1F;
-    uint32_t spacing = (data >> 16) & 0x3F;
-    if (int_len == 0 || int_len > 20 || spacing == 0 || spacing > kMaxSpacing) return false;
-  }
+  if (word == 0x48 / 4 && !upd_ctrl_allowed(data)) return false;
   std::array<uint32_t, 32> words = shadow_[c].words();
   words[word] = data;
   shadow_[c] = Descriptor::from_words(words);

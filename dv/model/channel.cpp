@@ -287,6 +287,7 @@ Channel::Result Channel::step(uint64_t count, const Sample& sample, bool epoch) 
       d.carr_rate = carr_rate_;
       d.code_rate = code_rate_;
       d.int_len = active_.int_len;
+      d.code_ms = active_.code_ms;
       d.disc_four_quadrant = s.disc_four_quadrant;
       d.carr_mode = active_.carr_mode;
       d.code_mode = active_.code_mode;
@@ -303,6 +304,7 @@ Channel::Result Channel::step(uint64_t count, const Sample& sample, bool epoch) 
         active_.spacing = a.spacing;
         active_.carr_mode = a.carr_mode;
         active_.code_mode = a.code_mode;
+        active_.code_ms = a.code_ms;
         active_.loop = a.loop;
         if (a.load_carr) {
           carr_rate_ = a.carr_rate;

@@ -25,7 +25,10 @@ int64_t wrap40(int64_t v) {
   return static_cast<int64_t>(u << 24) >> 24;
 }
 
-int table_len(int int_len) { return int_len == 0 ? 1 : int_len; }
+// Right shift that brings the largest magnitude to 15 bits; a negative shift is a left shift
+int normal_shift(uint64_t peak) { return bitlen(peak) - 15; }
+
+int64_t shift_to_normal(int64_t v, int shift) { return shift >= 0 ? asr(v, shift) : v * (int64_t(1) << -shift); }
 
 }  // namespace
 
@@ -83,10 +86,11 @@ int64_t cordic_linear(int64_t x, int64_t y) {
 }
 
 void normalize_pair(int64_t* x, int64_t* y) {
-  int n = bitlen(static_cast<uint64_t>(std::max<int64_t>(std::llabs(*x), std::llabs(*y))));
-  int s = std::max(0, n - 15);
-  *x = asr(*x, s);
-  *y = asr(*y, s);
+  uint64_t peak = static_cast<uint64_t>(std::max<int64_t>(std::llabs(*x), std::llabs(*y)));
+  if (peak == 0) return;
+  int s = normal_shift(peak);
+  *x = shift_to_normal(*x, s);
+  *y = shift_to_normal(*y, s);
 }
 
 int64_t loop_gain(uint16_t k, int64_t d) { return asr(d * (k & 0xFFF), ((k >> 12) & 0xF) + 4); }
@@ -105,8 +109,8 @@ int32_t loop_log(uint64_t v) {
   return e[k] + f[frac];
 }
 
-int32_t loop_cn0_offset(int int_len) {
-  int n = table_len(int_len);
+int32_t loop_cn0_offset(int ms) {
+  int n = ms == 0 ? 1 : ms;
   return static_cast<int32_t>(std::round(256.0 * (30.0 - 10.0 * std::log10(static_cast<double>(n)))));
 }
 
@@ -123,6 +127,7 @@ LoopOutput LoopEngine::process(const Dump& dump) {
   const LoopConfig& cfg = dump.loop;
   LoopOutput out;
   bool four = dump.disc_four_quadrant;
+  int t = integration_ms(dump.int_len, dump.code_ms);
 
   // Reseed
   bool carr_hw = !dump.carr_mode;
@@ -149,8 +154,8 @@ LoopOutput LoopEngine::process(const Dump& dump) {
     st.cn0 = 0;
   }
 
-  // Integration length change
-  if (st.valid && dump.int_len != st.ilen) {
+  // Integration time change
+  if (st.valid && t != st.ilen) {
     st.hvalid = false;
     st.pcnt = 0;
     st.fcnt = 0;
@@ -183,10 +188,10 @@ LoopOutput LoopEngine::process(const Dump& dump) {
                       dump.corr[2][1], dump.corr[3][0], dump.corr[3][1]};
     int64_t peak = 0;
     for (int64_t v : raw) peak = std::max<int64_t>(peak, std::llabs(v));
-    int shift = std::max(0, bitlen(static_cast<uint64_t>(peak)) - 15);
-    int64_t e_i = asr(raw[0], shift), e_q = asr(raw[1], shift);
-    int64_t p_i = asr(raw[2], shift), p_q = asr(raw[3], shift);
-    int64_t l_i = asr(raw[4], shift), l_q = asr(raw[5], shift);
+    int shift = normal_shift(static_cast<uint64_t>(peak));
+    int64_t e_i = shift_to_normal(raw[0], shift), e_q = shift_to_normal(raw[1], shift);
+    int64_t p_i = shift_to_normal(raw[2], shift), p_q = shift_to_normal(raw[3], shift);
+    int64_t l_i = shift_to_normal(raw[4], shift), l_q = shift_to_normal(raw[5], shift);
 
     // Phase discriminator
     pd = cordic_vector(static_cast<int32_t>(p_i), static_cast<int32_t>(p_q), four).angle;
@@ -198,7 +203,7 @@ LoopOutput LoopEngine::process(const Dump& dump) {
       int64_t dot = int64_t(st.h_i) * p_i + int64_t(st.h_q) * p_q;
       normalize_pair(&dot, &cross);
       int64_t dtheta = cordic_vector(static_cast<int32_t>(dot), static_cast<int32_t>(cross), four).angle;
-      int64_t ratio = std::llround(65536.0 / table_len(dump.int_len));
+      int64_t ratio = std::llround(65536.0 / t);
       fd = static_cast<int32_t>(asr(dtheta * ratio + (1 << 15), 16));
     }
 
@@ -224,7 +229,7 @@ LoopOutput LoopEngine::process(const Dump& dump) {
       if (st.pcnt == 0) st.lock.phase = false;
     }
     if (fd_valid) {
-      if (std::abs(fd) <= cfg.pli_thresh) {
+      if (std::abs(fd) <= cfg.fli_thresh) {
         st.fcnt = std::min(st.fcnt + 1, n);
         if (st.fcnt == n) st.lock.freq = true;
       } else {
@@ -275,7 +280,7 @@ LoopOutput LoopEngine::process(const Dump& dump) {
       } else if (b <= 0) {
         st.cn0 = 65535;
       } else {
-        int64_t v = int64_t(loop_log(uint64_t(a))) - loop_log(uint64_t(b)) + loop_cn0_offset(dump.int_len);
+        int64_t v = int64_t(loop_log(uint64_t(a))) - loop_log(uint64_t(b)) + loop_cn0_offset(t);
         st.cn0 = static_cast<uint16_t>(sat(v, 0, 65535));
       }
       if (st.cn0 >= cfg.cn0_on) {
@@ -345,7 +350,7 @@ LoopOutput LoopEngine::process(const Dump& dump) {
   st.kgen = dump.code_gen;
   st.cmode = dump.carr_mode;
   st.kmode = dump.code_mode;
-  st.ilen = dump.int_len;
+  st.ilen = static_cast<uint8_t>(t);
   st.valid = true;
   return out;
 }

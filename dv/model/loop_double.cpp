@@ -39,7 +39,7 @@ LoopDoubleOutput LoopDouble::process(const Dump& dump) {
   const LoopConfig& cfg = dump.loop;
   LoopDoubleOutput out;
   bool four = dump.disc_four_quadrant;
-  int epochs = dump.int_len == 0 ? 1 : dump.int_len;
+  int t = integration_ms(dump.int_len, dump.code_ms);
 
   // Reseed from the dump's rates
   bool carr_hw = !dump.carr_mode;
@@ -62,7 +62,7 @@ LoopDoubleOutput LoopDouble::process(const Dump& dump) {
     st.sum_i = st.sum_q = st.sum_w = 0;
     st.cn0 = 0;
   }
-  if (st.valid && dump.int_len != st.ilen) {
+  if (st.valid && t != st.ilen) {
     st.hvalid = false;
     st.pcnt = st.fcnt = 0;
     st.wcnt = 0;
@@ -92,7 +92,7 @@ LoopDoubleOutput LoopDouble::process(const Dump& dump) {
     if (st.hvalid) {
       double cross = st.h_i * p_q - st.h_q * p_i;
       double dot = st.h_i * p_i + st.h_q * p_q;
-      fd = angle(dot, cross, four) * 65536.0 / epochs;
+      fd = angle(dot, cross, four) * 65536.0 / t;
     }
     double m_e = std::hypot(e_i, e_q);
     double m_l = std::hypot(l_i, l_q);
@@ -114,7 +114,7 @@ LoopDoubleOutput LoopDouble::process(const Dump& dump) {
       if (st.pcnt == 0) st.lock.phase = false;
     }
     if (fd_valid) {
-      if (std::fabs(fd) <= cfg.pli_thresh) {
+      if (std::fabs(fd) <= cfg.fli_thresh) {
         st.fcnt = std::min(st.fcnt + 1, n);
         if (st.fcnt == n) st.lock.freq = true;
       } else {
@@ -145,7 +145,7 @@ LoopDoubleOutput LoopDouble::process(const Dump& dump) {
       } else if (mu >= len) {
         st.cn0 = 255.99;
       } else {
-        st.cn0 = 10.0 * std::log10((mu - 1.0) / (len - mu) / (1e-3 * epochs));
+        st.cn0 = 10.0 * std::log10((mu - 1.0) / (len - mu) / (1e-3 * t));
         st.cn0 = std::min(std::max(st.cn0, 0.0), 255.99);
       }
       if (st.cn0 * 256.0 >= cfg.cn0_on) {
@@ -184,7 +184,7 @@ LoopDoubleOutput LoopDouble::process(const Dump& dump) {
   st.kgen = dump.code_gen;
   st.cmode = dump.carr_mode;
   st.kmode = dump.code_mode;
-  st.ilen = dump.int_len;
+  st.ilen = static_cast<uint8_t>(t);
   st.valid = true;
   return out;
 }

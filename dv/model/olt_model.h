@@ -177,6 +177,7 @@ struct LoopConfig {
   uint16_t cn0_off = 0;
   uint8_t cn0_window = 0;
   uint8_t lock_count = 0;
+  uint16_t fli_thresh = 0;
 };
 
 struct StartGroup {
@@ -207,8 +208,15 @@ struct UpdateGroup {
   uint8_t spacing = 1;
   bool carr_mode = false;  // true: firmware
   bool code_mode = false;
+  uint8_t code_ms = 0;  // code period in ms, 0 taken as 1
   LoopConfig loop;
 };
+
+// Integration time in ms, CODE_MS x INT_LEN with either 0 taken as 1
+inline int integration_ms(int int_len, int code_ms) { return (int_len == 0 ? 1 : int_len) * (code_ms == 0 ? 1 : code_ms); }
+
+// UPD_CTRL writes outside these limits are refused
+bool upd_ctrl_allowed(uint32_t value);
 
 struct Descriptor {
   StartGroup start;
@@ -457,6 +465,7 @@ struct Dump {
   int32_t carr_rate = 0;
   uint32_t code_rate = 0;
   uint8_t int_len = 0;
+  uint8_t code_ms = 0;
   bool disc_four_quadrant = false;
   bool carr_mode = false;
   bool code_mode = false;
@@ -596,10 +605,10 @@ struct CordicResult {
 };
 CordicResult cordic_vector(int32_t x, int32_t y, bool four_quadrant);
 int64_t cordic_linear(int64_t x, int64_t y);          // about 2^16 y / x
-void normalize_pair(int64_t* x, int64_t* y);           // to 16-bit signed
+void normalize_pair(int64_t* x, int64_t* y);           // to 16-bit signed, largest magnitude 2^14 or more
 int64_t loop_gain(uint16_t k, int64_t d);              // (d x K[11:0]) >>> (K[15:12] + 4)
 int32_t loop_log(uint64_t v);                          // 10 log10(v), 8.8
-int32_t loop_cn0_offset(int int_len);                  // C[n]
+int32_t loop_cn0_offset(int ms);                        // C[n] for an integration of n ms
 
 struct LoopState {
   bool valid = false;
@@ -645,7 +654,7 @@ class LoopEngine {
 
 struct LoopDoubleOutput {
   double phase_disc = 0;  // cycles
-  double freq_disc = 0;   // Hz, for 1 ms code epochs
+  double freq_disc = 0;   // Hz
   double code_disc = 0;   // (E - L) / (E + L)
   double carr_rate = 0;   // cycles per sample
   double code_rate = 0;   // chips per sample

@@ -231,7 +231,7 @@ std::array<uint32_t, 32> Descriptor::words() const {
   w[0x40 / 4] = static_cast<uint32_t>(u.carr_rate);
   w[0x44 / 4] = u.code_rate;
   w[0x48 / 4] = place(u.load_carr, 0, 1) | place(u.load_code, 1, 1) | place(u.int_len, 8, 5) |
-                place(u.spacing, 16, 6) | place(u.carr_mode, 24, 1) | place(u.code_mode, 25, 1);
+                place(u.spacing, 16, 6) | place(u.carr_mode, 24, 1) | place(u.code_mode, 25, 1) | place(u.code_ms, 27, 5);
   const LoopConfig& l = u.loop;
   w[0x4C / 4] = place(l.pll_k1, 0, 16) | place(l.pll_k2, 16, 16);
   w[0x50 / 4] = place(l.pll_k3, 0, 16) | place(l.fll_k1, 16, 16);
@@ -239,7 +239,16 @@ std::array<uint32_t, 32> Descriptor::words() const {
   w[0x58 / 4] = place(l.dll_k2, 0, 16) | place(l.aid_ratio, 16, 16);
   w[0x5C / 4] = place(l.pli_thresh, 0, 16) | place(l.cn0_on, 16, 16);
   w[0x60 / 4] = place(l.cn0_off, 0, 16) | place(l.cn0_window, 16, 8) | place(l.lock_count, 24, 8);
+  w[0x64 / 4] = place(l.fli_thresh, 0, 16);
   return w;
+}
+
+bool upd_ctrl_allowed(uint32_t value) {
+  int int_len = static_cast<int>(field(value, 8, 5));
+  int spacing = static_cast<int>(field(value, 16, 6));
+  int code_ms = static_cast<int>(field(value, 27, 5));
+  if (int_len == 0 || int_len > 20 || spacing == 0 || spacing > kMaxSpacing) return false;
+  return integration_ms(int_len, code_ms) <= 20;
 }
 
 Descriptor Descriptor::from_words(const std::array<uint32_t, 32>& w) {
@@ -280,6 +289,7 @@ Descriptor Descriptor::from_words(const std::array<uint32_t, 32>& w) {
   u.spacing = field(ctrl, 16, 6);
   u.carr_mode = field(ctrl, 24, 1);
   u.code_mode = field(ctrl, 25, 1);
+  u.code_ms = field(ctrl, 27, 5);
   LoopConfig& l = u.loop;
   l.pll_k1 = field(w[0x4C / 4], 0, 16);
   l.pll_k2 = field(w[0x4C / 4], 16, 16);
@@ -294,6 +304,7 @@ Descriptor Descriptor::from_words(const std::array<uint32_t, 32>& w) {
   l.cn0_off = field(w[0x60 / 4], 0, 16);
   l.cn0_window = field(w[0x60 / 4], 16, 8);
   l.lock_count = field(w[0x60 / 4], 24, 8);
+  l.fli_thresh = field(w[0x64 / 4], 0, 16);
   return d;
 }
 

@@ -168,7 +168,7 @@ void Harness::drain_rings() {
 
 void Harness::write_descriptor(int c, const Descriptor& desc) {
   std::array<uint32_t, 32> words = desc.words();
-  for (uint32_t offset = 0x04; offset <= 0x60; offset += 4) {
+  for (uint32_t offset = 0x04; offset <= 0x64; offset += 4) {
     if (offset == 0x3C) continue;
     apb.write(regmap::desc(c, offset), words[offset / 4]);
   }
@@ -179,7 +179,7 @@ void Harness::write_update_group(int c, const UpdateGroup& update) {
   Descriptor desc = shadow[c];
   desc.update = update;
   std::array<uint32_t, 32> words = desc.words();
-  for (uint32_t offset = 0x40; offset <= 0x60; offset += 4) {
+  for (uint32_t offset = 0x40; offset <= 0x64; offset += 4) {
     apb.write(regmap::desc(c, offset), words[offset / 4]);
   }
   shadow[c] = desc;

@@ -272,7 +272,7 @@ void AcqBench::check_handoff(AcqOutcome& outcome) {
 
   // Read the channel's descriptor back
   std::array<uint32_t, 32> got{};
-  for (uint32_t offset = 0x04; offset <= 0x60; offset += 4) {
+  for (uint32_t offset = 0x04; offset <= 0x64; offset += 4) {
     if (offset != 0x3C) got[offset / 4] = apb.read(regmap::desc(c, offset));
   }
   uint64_t start = uint64_t(got[0x34 / 4]) | uint64_t(got[0x38 / 4]) << 32;
@@ -302,7 +302,7 @@ void AcqBench::check_handoff(AcqOutcome& outcome) {
   in.update = search_.update;
   outcome.descriptor = handoff_descriptor(in);
   std::array<uint32_t, 32> want = outcome.descriptor.words();
-  for (uint32_t offset = 0x04; offset <= 0x60; offset += 4) {
+  for (uint32_t offset = 0x04; offset <= 0x64; offset += 4) {
     if (offset == 0x3C || got[offset / 4] == want[offset / 4]) continue;
     harness_.log.error("channel %d descriptor word 0x%02x: 0x%08x, model 0x%08x", c, offset, got[offset / 4],
                        want[offset / 4]);

@@ -24,6 +24,7 @@ olt_model::LoopConfig default_loop_config() {
   loop.dll_k2 = 0xFC49;
   loop.aid_ratio = 2723;
   loop.pli_thresh = 3277;
+  loop.fli_thresh = 3277;
   loop.cn0_on = 35 * 256;
   loop.cn0_off = 30 * 256;
   loop.cn0_window = 20;

@@ -346,6 +346,7 @@ void test_restart(Harness& harness, const RunOptions& options) {
   desc.update.loop.cn0_window = 4;
   desc.update.loop.lock_count = 3;
   desc.update.loop.pli_thresh = 4588;
+  desc.update.loop.fli_thresh = 4588;
   harness.write_descriptor(40, desc);
   harness.go(40);
   harness.run_frames(600 + 2 * kFramesPerMs);

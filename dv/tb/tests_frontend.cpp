@@ -44,6 +44,7 @@ void test_blank_integration(Harness& harness, const RunOptions& options) {
   // Lock from the first dumps, so that the zero-power dump has a lock to clear
   desc.update.loop.lock_count = 1;
   desc.update.loop.pli_thresh = 0x7FFF;
+  desc.update.loop.fli_thresh = 0x7FFF;
   desc.update.loop.cn0_window = 2;
   desc.update.loop.cn0_on = 20 * 256;
   desc.update.loop.cn0_off = 15 * 256;

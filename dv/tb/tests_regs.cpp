@@ -38,8 +38,8 @@ const DescField kDescFields[] = {
     {0x04, 0x001F3F1F}, {0x08, 0x07FF3FFF}, {0x0C, 0x000F3FFF}, {0x10, 0x3FFF3FFF}, {0x14, 0x00003FFF},
     {0x18, 0x000F3FFF}, {0x1C, 0x3FFF3FFF}, {0x20, 0x00003FFF}, {0x24, 0x001F3FFF}, {0x28, 0x000003FF},
     {0x2C, 0xFFFFFFFF}, {0x30, 0xFFFFFFFF}, {0x34, 0xFFFFFFFF}, {0x38, 0xFFFFFFFF}, {0x40, 0xFFFFFFFF},
-    {0x44, 0xFFFFFFFF}, {0x48, 0x033F1F03}, {0x4C, 0xFFFFFFFF}, {0x50, 0xFFFFFFFF}, {0x54, 0xFFFFFFFF},
-    {0x58, 0xFFFFFFFF}, {0x5C, 0xFFFFFFFF}, {0x60, 0xFFFFFFFF},
+    {0x44, 0xFFFFFFFF}, {0x48, 0xFB3F1F03}, {0x4C, 0xFFFFFFFF}, {0x50, 0xFFFFFFFF}, {0x54, 0xFFFFFFFF},
+    {0x58, 0xFFFFFFFF}, {0x5C, 0xFFFFFFFF}, {0x60, 0xFFFFFFFF}, {0x64, 0x0000FFFF},
 };
 
 const uint32_t kFrontEnd[2] = {0x300, 0x400};
@@ -64,8 +64,11 @@ uint32_t legal_value(uint32_t offset, std::mt19937& rng) {
       return (value & 0x3FFF) | (1 + (value >> 16) % 14) << 16;
     case 0x44:  // code rate up to MaxCodeRate
       return value % (olt_model::kMaxCodeRate + 1);
-    case 0x48:  // INT_LEN 1 to 20, SPACING 1 to 40
-      return (value & 0x03000003) | (1 + (value >> 8) % 20) << 8 | (1 + (value >> 16) % 40) << 16;
+    case 0x48: {  // INT_LEN 1 to 20, SPACING 1 to 40, CODE_MS x INT_LEN up to 20
+      uint32_t int_len = 1 + (value >> 8) % 20;
+      uint32_t code_ms = (value >> 27) % (20 / int_len + 1);
+      return (value & 0x03000003) | int_len << 8 | (1 + (value >> 16) % 40) << 16 | code_ms << 27;
+    }
     default:
       return value;
   }
@@ -107,7 +110,7 @@ void test_regs_reset(Harness& harness, const RunOptions& options) {
   harness.log.info("descriptor words of %d channels", olt_model::kNumChannels);
   int descriptor_reads = 0;
   for (int c = 0; c < olt_model::kNumChannels; c++) {
-    for (uint32_t offset = 0x00; offset <= 0x60; offset += 4) {
+    for (uint32_t offset = 0x00; offset <= 0x64; offset += 4) {
       if (offset == 0x3C) continue;
       char what[48];
       std::snprintf(what, sizeof what, "channel %d word 0x%02x", c, offset);
@@ -201,8 +204,8 @@ void test_regs_refused(Harness& harness, const RunOptions& options) {
 
   // Unmapped addresses
   harness.log.info("unmapped addresses");
-  for (uint32_t addr : {0x014u, 0x0FCu, 0x10Cu, 0x280u, 0x634u, 0x704u, 0x800u, 0x103Cu, 0x4000u, 0x8000u,
-                        0xFFFFCu}) {
+  for (uint32_t addr : {0x014u, 0x0FCu, 0x10Cu, 0x280u, 0x634u, 0x704u, 0x800u, 0x103Cu, 0x1068u, 0x107Cu,
+                        0x2FE8u, 0x4000u, 0x8000u, 0xFFFFCu}) {
     apb.read_refused(addr);
     apb.write_refused(addr, 0xFFFFFFFF);
   }

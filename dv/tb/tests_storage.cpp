@@ -240,7 +240,7 @@ void test_top_go96(Harness& harness, const RunOptions& options) {
   expect_eq(harness, first.rdata, 0, "LOOP_CFG5 of channel 95 after reset");
   int nonzero = 0;
   for (int c = 0; c < 96; c++) {
-    for (uint32_t offset = 0x00; offset <= 0x60; offset += 4) {
+    for (uint32_t offset = 0x00; offset <= 0x64; offset += 4) {
       if (offset == 0x3C) continue;
       uint32_t value = harness.apb.read(regmap::desc(c, offset));
       if (value != 0 && nonzero++ < 8) {
@@ -433,6 +433,7 @@ olt_model::LoopConfig quick_lock_config(int variant) {
   loop.fll_k1 = uint16_t(loop.fll_k1 + 0x13 * variant);
   loop.dll_k1 = uint16_t(loop.dll_k1 + 0x05 * variant);
   loop.pli_thresh = 0xFFFF;
+  loop.fli_thresh = 0xFFFF;
   loop.lock_count = 1;
   loop.cn0_window = 2;
   loop.cn0_on = 0;

@@ -62,11 +62,23 @@ MODEL_TEST(block_go_timing_and_late_start) {
   CHECK(!r.apb_write(50, descriptor_address(3, 0), 2));
   CHECK(!r.apb_write(50, descriptor_address(3, 0), 3));
   std::array<uint32_t, 32> words = fast_descriptor(false, 0).words();
-  for (int k = 1; k < 25; ++k) {
+  for (int k = 1; k < 26; ++k) {
     if (k != 0x3C / 4) CHECK(r.apb_write(50, descriptor_address(3, k), words[k]));
   }
   CHECK(!r.apb_write(50, descriptor_address(3, 0x48 / 4), 21u << 8 | 1u << 16));
-  CHECK(!r.apb_write(50, descriptor_address(3, 0x64 / 4), 0));
+  CHECK(!r.apb_write(50, descriptor_address(3, 0x68 / 4), 0));
+  CHECK(!r.apb_write(50, descriptor_address(3, 0x7C / 4), 0));
+
+  // Integration time CODE_MS x INT_LEN up to 20 ms
+  CHECK(r.apb_write(50, descriptor_address(3, 0x48 / 4), 4u << 27 | 5u << 8 | 1u << 16));
+  CHECK(r.apb_write(50, descriptor_address(3, 0x48 / 4), 10u << 27 | 2u << 8 | 1u << 16));
+  CHECK(r.apb_write(50, descriptor_address(3, 0x48 / 4), 0u << 27 | 20u << 8 | 1u << 16));
+  CHECK(!r.apb_write(50, descriptor_address(3, 0x48 / 4), 7u << 27 | 3u << 8 | 1u << 16));
+  CHECK(!r.apb_write(50, descriptor_address(3, 0x48 / 4), 21u << 27 | 1u << 8 | 1u << 16));
+  CHECK(!r.apb_write(50, descriptor_address(3, 0x48 / 4), 31u << 27 | 1u << 8 | 1u << 16));
+  CHECK_EQ(r.descriptor(3).update.code_ms, 0);
+  CHECK_EQ(r.descriptor(3).update.int_len, 20);
+  CHECK(r.apb_write(50, descriptor_address(3, 0x48 / 4), words[0x48 / 4]));
   CHECK(!r.apb_write(50, descriptor_address(3, 0x44 / 4), kMaxCodeRate + 1));
   CHECK(r.apb_write(50, descriptor_address(3, 0x44 / 4), words[0x44 / 4]));
   CHECK(r.apb_write(read_cycle(3, 4) - 2, descriptor_address(3, 0), 1));
@@ -275,6 +287,7 @@ MODEL_TEST(closed_loop_tracks_generated_satellite) {
   d.update.loop.dll_k2 = 0xE000 | 3133;
   d.update.loop.aid_ratio = 2723;
   d.update.loop.pli_thresh = 3000;
+  d.update.loop.fli_thresh = 3000;
   d.update.loop.lock_count = 10;
   d.update.loop.cn0_window = 50;
   d.update.loop.cn0_on = 35 * 256;

@@ -32,6 +32,7 @@ Dump prompt_dump(double i, double q, double el_ratio = 1.0) {
   d.loop.dll_k2 = 0x7000 | 400;
   d.loop.aid_ratio = 2723;
   d.loop.pli_thresh = 2000;
+  d.loop.fli_thresh = 2000;
   d.loop.cn0_on = 35 * 256;
   d.loop.cn0_off = 30 * 256;
   d.loop.cn0_window = 20;
@@ -240,4 +241,112 @@ MODEL_TEST(loop_fixed_tracks_double) {
   CHECK(moved > 1000);
   CHECK(worst_carr < 0.01 * moved + 20);
   CHECK(worst_code < 0.01 * moved + 20);
+}
+
+MODEL_TEST(loop_normalization_two_way) {
+  // Small values shift left, so the largest magnitude lands in [2^14, 2^15)
+  int64_t x = 3;
+  int64_t y = -5;
+  normalize_pair(&x, &y);
+  CHECK_EQ(x, 3 << 12);
+  CHECK_EQ(y, -5 * 4096);
+  x = 1;
+  y = 0;
+  normalize_pair(&x, &y);
+  CHECK_EQ(x, 1 << 14);
+  x = -(int64_t(1) << 20);
+  y = 12345;
+  normalize_pair(&x, &y);
+  CHECK_EQ(x, -(1 << 14));
+  CHECK_EQ(y, 12345 >> 6);
+  x = 0;
+  y = 0;
+  normalize_pair(&x, &y);
+  CHECK(x == 0 && y == 0);
+
+  // A weak prompt gives the same discriminators as the same prompt scaled up by a power of two
+  LoopEngine weak;
+  LoopEngine strong;
+  double phase = 0.0;
+  for (int k = 0; k < 12; ++k) {
+    phase += 0.011;
+    Dump d = prompt_dump(37 * std::cos(2 * M_PI * phase), 37 * std::sin(2 * M_PI * phase), 1.3);
+    d.disc_four_quadrant = true;
+    Dump big = d;
+    for (auto& tap : big.corr) tap = {tap[0] * 256, tap[1] * 256};
+    LoopOutput a = weak.process(d);
+    LoopOutput b = strong.process(big);
+    CHECK_EQ(a.record.phase_disc, b.record.phase_disc);
+    CHECK_EQ(a.record.freq_disc, b.record.freq_disc);
+    CHECK_EQ(a.record.code_disc, b.record.code_disc);
+  }
+}
+
+MODEL_TEST(loop_integration_time) {
+  // CODE_MS x INT_LEN, either 0 taken as 1
+  CHECK_EQ(integration_ms(0, 0), 1);
+  CHECK_EQ(integration_ms(1, 4), 4);
+  CHECK_EQ(integration_ms(2, 4), 8);
+  CHECK_EQ(integration_ms(5, 0), 5);
+  CHECK_EQ(loop_cn0_offset(4), 6139);
+  CHECK_EQ(loop_cn0_offset(8), 5368);
+  CHECK(upd_ctrl_allowed(4u << 27 | 5u << 8 | 1u << 16));
+  CHECK(!upd_ctrl_allowed(7u << 27 | 3u << 8 | 1u << 16));
+  CHECK(!upd_ctrl_allowed(0u << 27 | 21u << 8 | 1u << 16));
+
+  // FD is per ms: one dump of 4 ms with CODE_MS 4 gives the same FD as INT_LEN 4 with 1 ms codes
+  for (int variant = 0; variant < 2; ++variant) {
+    LoopEngine engine;
+    double step = 0.02;
+    Dump first = prompt_dump(20000, 0);
+    Dump second = prompt_dump(20000 * std::cos(2 * M_PI * step), 20000 * std::sin(2 * M_PI * step));
+    for (Dump* d : {&first, &second}) {
+      d->int_len = variant ? 4 : 1;
+      d->code_ms = variant ? 0 : 4;
+      d->disc_four_quadrant = true;
+    }
+    engine.process(first);
+    LoopOutput out = engine.process(second);
+    CHECK_NEAR(out.record.freq_disc, 0.02 * 65536 / 4, 2);
+  }
+
+  // A change of INT_LEN that keeps t restarts nothing, a change of t restarts the windows
+  LoopEngine engine;
+  Dump d = prompt_dump(20000, 0);
+  d.int_len = 1;
+  d.code_ms = 4;
+  engine.process(d);
+  engine.process(d);
+  CHECK_EQ(engine.state(7).ilen, 4);
+  CHECK_EQ(engine.state(7).wcnt, 2);
+  d.int_len = 4;
+  d.code_ms = 1;
+  engine.process(d);
+  CHECK_EQ(engine.state(7).wcnt, 3);
+  CHECK(engine.state(7).hvalid);
+  d.int_len = 2;
+  d.code_ms = 4;
+  engine.process(d);
+  CHECK_EQ(engine.state(7).wcnt, 1);
+  CHECK_EQ(engine.state(7).ilen, 8);
+  CHECK_EQ(engine.state(7).fcnt, 0);
+}
+
+MODEL_TEST(loop_frequency_lock_threshold) {
+  // A steady 2.5 Hz offset passes FLI_THRESH 300 and fails 100, while PLI_THRESH stays wide open
+  for (int fli : {300, 100}) {
+    LoopEngine engine;
+    double phase = 0;
+    for (int k = 0; k < 6; ++k) {
+      Dump d = prompt_dump(20000 * std::cos(2 * M_PI * phase), 20000 * std::sin(2 * M_PI * phase));
+      d.disc_four_quadrant = true;
+      d.carr_mode = true;
+      d.loop.pli_thresh = 0xFFFF;
+      d.loop.fli_thresh = uint16_t(fli);
+      engine.process(d);
+      phase += 0.0025;
+    }
+    CHECK(engine.state(7).lock.phase);
+    CHECK_EQ(engine.state(7).lock.freq, fli == 300);
+  }
 }

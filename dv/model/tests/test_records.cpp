@@ -114,7 +114,8 @@ MODEL_TEST(descriptor_words) {
   d.update.int_len = 20;
   d.update.spacing = 40;
   d.update.code_mode = true;
-  d.update.loop = {1, 2, 3, 4, 5, 6, 7, 2723, 9, 10, 11, 12, 13};
+  d.update.code_ms = 1;
+  d.update.loop = {1, 2, 3, 4, 5, 6, 7, 2723, 9, 10, 11, 12, 13, 14};
 
   std::array<uint32_t, 32> w = d.words();
   CHECK_EQ(w[0], 0u);
@@ -129,10 +130,11 @@ MODEL_TEST(descriptor_words) {
   CHECK_EQ(w[14], 0x00000001u);
   CHECK_EQ(w[15], 0u);
   CHECK_EQ(w[16], static_cast<uint32_t>(-123456));
-  CHECK_EQ(w[18], 0x02281401u);
+  CHECK_EQ(w[18], 0x0A281401u);
   CHECK_EQ(w[19], 0x00020001u);
   CHECK_EQ(w[22], (2723u << 16) | 7u);
   CHECK_EQ(w[24], 0x0D0C000Bu);
+  CHECK_EQ(w[25], 14u);
   CHECK(Descriptor::from_words(w).words() == w);
   CHECK_EQ(descriptor_address(95, 18), 0x1000u + 0x80u * 95 + 0x48u);
 }
