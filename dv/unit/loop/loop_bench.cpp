@@ -33,20 +33,22 @@ uint64_t get_bits(const uint32_t* words, int lsb, int width) {
 
 }  // namespace
 
-void pack_config(const olt_model::LoopConfig& c, uint32_t w[6]) {
+void pack_config(const olt_model::LoopConfig& c, uint8_t code_ms, uint32_t w[kCfgWords]) {
   w[0] = c.pll_k1 | (uint32_t(c.pll_k2) << 16);
   w[1] = c.pll_k3 | (uint32_t(c.fll_k1) << 16);
   w[2] = c.fll_k2 | (uint32_t(c.dll_k1) << 16);
   w[3] = c.dll_k2 | (uint32_t(c.aid_ratio) << 16);
   w[4] = c.pli_thresh | (uint32_t(c.cn0_on) << 16);
   w[5] = c.cn0_off | (uint32_t(c.cn0_window) << 16) | (uint32_t(c.lock_count) << 24);
+  w[6] = c.fli_thresh | (uint32_t(code_ms & 0x1F) << 16);
 }
 
-bool same_config(const olt_model::LoopConfig& a, const olt_model::LoopConfig& b) {
-  uint32_t wa[6], wb[6];
-  pack_config(a, wa);
-  pack_config(b, wb);
-  for (int k = 0; k < 6; k++)
+bool same_config(const olt_model::LoopConfig& a, uint8_t code_ms_a, const olt_model::LoopConfig& b,
+                 uint8_t code_ms_b) {
+  uint32_t wa[kCfgWords], wb[kCfgWords];
+  pack_config(a, code_ms_a, wa);
+  pack_config(b, code_ms_b, wb);
+  for (int k = 0; k < kCfgWords; k++)
     if (wa[k] != wb[k]) return false;
   return true;
 }
@@ -88,18 +90,20 @@ void Bench::reset() {
 
 void Bench::push(const olt_model::Dump& dump, bool commit) {
   Entries& e = entries_[dump.channel];
-  if (!e.used || !e.valid[e.select] || !same_config(e.cfg[e.select], dump.loop)) {
+  if (!e.used || !e.valid[e.select] || !same_config(e.cfg[e.select], e.code_ms[e.select], dump.loop, dump.code_ms)) {
     uint8_t next = e.used ? uint8_t((e.select + 1) % Entries::kCount) : 0;
     Item w;
     w.write = true;
     w.channel = dump.channel;
     w.select = next;
     w.cfg = dump.loop;
+    w.code_ms = dump.code_ms;
     queue_.push_back(w);
     e.used = true;
     e.select = next;
     e.valid[next] = true;
     e.cfg[next] = dump.loop;
+    e.code_ms[next] = dump.code_ms;
   }
   Item d;
   d.dump = dump;
@@ -115,18 +119,19 @@ void Bench::drive() {
   scribble_now_ = false;
   if (!queue_.empty() && queue_.front().write) {
     const Item& w = queue_.front();
-    uint32_t cfg[6];
-    pack_config(w.cfg, cfg);
+    uint32_t cfg[kCfgWords];
+    pack_config(w.cfg, w.code_ms, cfg);
     top_->cfg_write_valid_i = 1;
     top_->cfg_write_channel_i = w.channel;
     top_->cfg_write_select_i = w.select;
-    for (int k = 0; k < 6; k++) top_->cfg_write_cfg_i.data()[k] = cfg[k];
+    for (int k = 0; k < kCfgWords; k++) top_->cfg_write_cfg_i.data()[k] = cfg[k];
   } else if (!scribble_queue_.empty() && scribble_queue_.front()[0] <= cycle) {
     // Fill an entry whose dump has been taken with random words
     top_->cfg_write_valid_i = 1;
     top_->cfg_write_channel_i = uint32_t(scribble_queue_.front()[1]);
     top_->cfg_write_select_i = uint32_t(scribble_queue_.front()[2]);
-    for (int k = 0; k < 6; k++) top_->cfg_write_cfg_i.data()[k] = uint32_t(scribble_rng_());
+    for (int k = 0; k < kCfgWords; k++) top_->cfg_write_cfg_i.data()[k] = uint32_t(scribble_rng_());
+    top_->cfg_write_cfg_i.data()[kCfgWords - 1] &= 0x1FFFFFu;
     scribble_now_ = true;
   }
   if (!queue_.empty() && !queue_.front().write) {

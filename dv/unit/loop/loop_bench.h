@@ -33,6 +33,7 @@ struct Item {
   uint8_t channel = 0;
   uint8_t select = 0;
   olt_model::LoopConfig cfg;
+  uint8_t code_ms = 0;
   olt_model::Dump dump;
   bool commit = false;
 };
@@ -44,6 +45,7 @@ struct Entries {
   uint8_t select = 0;
   bool valid[kCount] = {false, false, false};
   olt_model::LoopConfig cfg[kCount];
+  uint8_t code_ms[kCount] = {0, 0, 0};
 };
 
 class Bench {
@@ -112,7 +114,8 @@ class Bench {
   bool rec_ready_now_ = true;
 };
 
-// Pack the configuration words LOOP_CFG0 to LOOP_CFG5
-void pack_config(const olt_model::LoopConfig& cfg, uint32_t words[6]);
+// Words of a configuration entry: LOOP_CFG0 to LOOP_CFG5, then FLI_THRESH and CODE_MS
+constexpr int kCfgWords = 7;
+void pack_config(const olt_model::LoopConfig& cfg, uint8_t code_ms, uint32_t words[kCfgWords]);
 
 }  // namespace loop_tb

@@ -47,6 +47,7 @@ LoopConfig tracking_config() {
   c.dll_k2 = (15 << 12) | 3140;
   c.aid_ratio = 2723;
   c.pli_thresh = 4096;
+  c.fli_thresh = 4096;
   c.cn0_on = 35 * 256;
   c.cn0_off = 30 * 256;
   c.cn0_window = 16;
@@ -204,6 +205,85 @@ void test_int_len() {
   report(b, "int_len");
 }
 
+void test_integration_time() {
+  std::printf("test integration_time: CODE_MS x INT_LEN drives the FD scale and the change rule\n");
+  Bench b("integration_time");
+  b.reset();
+  std::mt19937_64 rng(12);
+  std::vector<Dump> dumps;
+  for (int k = 0; k < 120; k++) {
+    // A phase step of 0.002 cycle per dump, 131 units of 2^-16 cycle
+    Dump d = signal_dump(34, k, 2000000, 0.002 * k, 10, rng);
+    d.int_len = k < 40 ? 4 : k < 80 ? 1 : 4;
+    d.code_ms = k < 40 ? 0 : k < 80 ? 4 : 2;
+    dumps.push_back(d);
+  }
+  run_sequence(b, dumps);
+  std::printf("  FD %d at 4 x 1 ms, %d at 1 x 4 ms, %d at 4 x 2 ms\n", b.results[30].record.freq_disc,
+              b.results[60].record.freq_disc, b.results[100].record.freq_disc);
+  check(b.results[40].record.freq_disc != 0, "FLL history kept when 4 x 1 ms becomes 1 x 4 ms");
+  check(b.results[80].record.freq_disc == 0, "FLL history cleared when the time becomes 8 ms");
+  check(b.results[80].update.cn0 == b.results[79].update.cn0, "C/N0 kept at the first dump of the new time");
+  check(std::abs(b.results[60].record.freq_disc - 33) <= 2, "FD per ms at 4 ms");
+  check(std::abs(b.results[100].record.freq_disc - 16) <= 2, "FD per ms at 8 ms");
+  report(b, "integration_time");
+}
+
+void test_fli_thresh() {
+  std::printf("test fli_thresh: frequency lock follows FLI_THRESH, not PLI_THRESH\n");
+  Bench b("fli_thresh");
+  b.reset();
+  std::mt19937_64 rng(13);
+  std::vector<Dump> dumps;
+  for (int k = 0; k < 100; k++) {
+    // FD near 131 per dump, inside PLI_THRESH and, from dump 50 on, inside FLI_THRESH
+    Dump d = signal_dump(35, k, 2000000, 0.002 * k, 10, rng);
+    d.loop.pli_thresh = 4096;
+    d.loop.fli_thresh = k < 50 ? 100 : 200;
+    dumps.push_back(d);
+  }
+  run_sequence(b, dumps);
+  bool early = false;
+  for (int k = 0; k < 50; k++) early = early || b.results[k].update.lock.freq;
+  check(!early, "no frequency lock with FD above FLI_THRESH");
+  check(b.results[60].update.lock.freq, "frequency lock once FD is within FLI_THRESH");
+  report(b, "fli_thresh");
+}
+
+void test_weak() {
+  std::printf("test weak: weak dumps are normalized up to full CORDIC precision\n");
+  Bench b("weak");
+  b.reset();
+  std::vector<Dump> dumps;
+  const double amplitudes[4] = {40, 300, 3000, 5000000};
+  for (int k = 0; k < 40; k++) {
+    Dump d;
+    d.channel = 36;
+    d.count = k;
+    double phase = 0.137 + 0.071 * k;
+    double a = amplitudes[k % 4];
+    for (int t = 0; t < 5; t++) {
+      d.corr[t][0] = int32_t(std::lround(a * std::cos(2 * kPi * phase)));
+      d.corr[t][1] = int32_t(std::lround(a * std::sin(2 * kPi * phase)));
+    }
+    d.int_len = 1;
+    d.disc_four_quadrant = true;
+    d.loop = tracking_config();
+    dumps.push_back(d);
+  }
+  run_sequence(b, dumps);
+  double worst = 0;
+  for (int k = 0; k < 40; k++) {
+    const Dump& d = dumps[k];
+    double truth = std::atan2(double(d.corr[2][1]), double(d.corr[2][0])) / (2 * kPi) * 65536.0;
+    double error = std::remainder(b.results[k].record.phase_disc - truth, 65536.0);
+    worst = std::max(worst, std::fabs(error));
+  }
+  std::printf("  largest PD error %.2f LSB of 2^-16 cycle over amplitudes 40 to 5,000,000\n", worst);
+  check(worst <= 5.0, "PD within the 5 LSB bound of normalized operands");
+  report(b, "weak");
+}
+
 void test_return_to_hardware() {
   std::printf("test reseed: carrier returns from firmware with a new rate\n");
   Bench b("reseed");
@@ -241,6 +321,7 @@ Dump random_dump(int channel, uint64_t count, std::mt19937_64& rng, std::map<int
     d.loop.dll_k2 = word(rng);
     d.loop.aid_ratio = word(rng);
     d.loop.pli_thresh = word(rng) & 0x3FFF;
+    d.loop.fli_thresh = word(rng) & 0x3FFF;
     d.loop.cn0_on = word(rng) & 0x3FFF;
     d.loop.cn0_off = word(rng) & 0x3FFF;
     d.loop.cn0_window = word(rng);
@@ -253,6 +334,12 @@ Dump random_dump(int channel, uint64_t count, std::mt19937_64& rng, std::map<int
   d.channel = channel;
   d.count = count;
   if (pick(rng) < 3) d.int_len = word(rng) % 32;
+  if (pick(rng) < 3) d.code_ms = word(rng) % 21;
+  if (pick(rng) < 2) d.loop.fli_thresh = word(rng) & 0x3FFF;
+  // Keep CODE_MS x INT_LEN within what UPD_CTRL accepts whenever CODE_MS is above 1
+  if (olt_model::integration_ms(d.int_len, d.code_ms) > 20 && d.code_ms > 1) {
+    d.code_ms = d.int_len > 20 ? 0 : uint8_t(20 / std::max<int>(d.int_len, 1));
+  }
   if (pick(rng) < 3) d.carr_gen = word(rng) & 0xF;
   if (pick(rng) < 3) d.code_gen = word(rng) & 0xF;
   if (pick(rng) < 5) d.carr_mode = !d.carr_mode;
@@ -479,6 +566,9 @@ int main(int argc, char** argv) {
       {"firmware", test_firmware},
       {"generation", test_generation},
       {"int_len", test_int_len},
+      {"integration_time", test_integration_time},
+      {"fli_thresh", test_fli_thresh},
+      {"weak", test_weak},
       {"reseed", test_return_to_hardware},
       {"config", test_config},
       {"throughput", test_throughput},
@@ -489,8 +579,9 @@ int main(int argc, char** argv) {
   };
   if (test == "pll") return loop_tb::run_pll_target(seed);
   if (test == "all") {
-    for (auto& name : {"tracking", "zero_power", "firmware", "generation", "int_len", "reseed", "config",
-                       "throughput", "soft_reset", "hard_reset", "registers"})
+    for (auto& name : {"tracking", "zero_power", "firmware", "generation", "int_len", "integration_time",
+                       "fli_thresh", "weak", "reseed", "config", "throughput", "soft_reset", "hard_reset",
+                       "registers"})
       tests[name]();
     for (uint64_t s : {1, 2, 3}) test_random(s, 20000);
   } else if (tests.count(test)) {

@@ -90,6 +90,7 @@ bool run_pll_case(uint64_t seed, bool with_fll) {
   cfg.fll_k2 = (7 << 12) | 3127;
   if (!with_fll) cfg.fll_k1 = cfg.fll_k2 = 0;
   cfg.pli_thresh = 4096;
+  cfg.fli_thresh = 4096;
   cfg.cn0_on = 30 * 256;
   cfg.cn0_off = 25 * 256;
   cfg.cn0_window = 32;

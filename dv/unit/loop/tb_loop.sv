@@ -2,6 +2,7 @@
 
 module tb_loop
   import olt_pkg::*;
+  import olt_loop_pkg::*;
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -25,7 +26,7 @@ module tb_loop
     input  logic                          cfg_write_valid_i,
     input  logic [      ChannelWidth-1:0] cfg_write_channel_i,
     input  logic [    CfgSelectWidth-1:0] cfg_write_select_i,
-    input  logic [                 191:0] cfg_write_cfg_i,
+    input  logic [          CfgWidth-1:0] cfg_write_cfg_i,
     output logic                          commit_taken_valid_o,
     output logic [      ChannelWidth-1:0] commit_taken_channel_o,
     output logic                          update_valid_o,
