@@ -9,6 +9,7 @@ void register_corner_tests(std::vector<TestCase>& tests);
 void register_frontend_tests(std::vector<TestCase>& tests);
 void register_time_tests(std::vector<TestCase>& tests);
 void register_acq_tests(std::vector<TestCase>& tests);
+void register_loop_tests(std::vector<TestCase>& tests);
 void register_scenarios(std::vector<TestCase>& scenarios);
 
 const std::vector<TestCase>& all_tests() {
@@ -22,6 +23,7 @@ const std::vector<TestCase>& all_tests() {
     register_time_tests(tests);
     register_acq_tests(tests);
     register_storage_tests(tests);
+    register_loop_tests(tests);
   }
   return tests;
 }
