@@ -118,17 +118,25 @@ Tests not run, failing or weak
      - No test doubles a strobe, so ``cover_band_strobe_doubled`` is missed.
        The sample source can double one, but the harness's reference model
        has no input for the extra sample.
-   * - Loop engine code epoch
-     - The loop engine takes one code epoch as 1 ms for the FLL scaling and
-       the C/N0 offset. For 4 ms or 10 ms codes firmware must scale the gains
-       and correct the C/N0.
-   * - Loop engine weak dumps
-     - Normalization only shifts right, so dumps whose largest correlation is
-       below 2\ :sup:`10` reach the CORDIC unscaled, with angle errors of
-       tens of LSB. This matches the model and is an accuracy limit.
-   * - Frequency lock threshold
-     - The frequency lock detector uses ``PLI_THRESH`` because the
-       descriptor has no separate frequency threshold.
+   * - Requantizer reset thresholds
+     - The reset values of ``REQ_THRESH`` (64, 128 and 192 in Q.6) fall
+       exactly on the 4-bit input codes 1, 2 and 3. With DC removal on, a
+       DC estimate a fraction of an LSB either side of zero moves code 1 or
+       code -1 (not both) between levels 0 and 1, so the output carries a
+       low-frequency offset that follows the estimate's sign. A probe of the
+       model with one C/A signal at 45 dB-Hz gave 42.3 dB-Hz from the
+       prompt's statistics with the reset thresholds and 44.2 dB-Hz with
+       thresholds 32, 96 and 160, over 400 dumps of 1 ms. BOC(1,1) signals,
+       which have little power near zero frequency, lost about 0.4 dB in
+       the same probe over 100 dumps of 4 ms.
+   * - Hand-off loop fields
+     - ``HO_UPD`` has no ``CODE_MS`` and there is no hand-off copy of
+       ``LOOP_CFG6``, and the specification does not say what a hand-off
+       writes into them. The model writes zero, so a handed-off channel has
+       ``FLI_THRESH`` 0 and gets frequency lock only with an ``FD`` of
+       exactly zero until firmware arms a new update group.
+       ``acq_handoff_wrap`` passes, but it starts from a cleared channel, so
+       it cannot tell zero from the old value.
    * - Notch without a tone
      - With adaptation on and no CW present, the notch phase wanders and
        removes a little noise wherever it sits; the specification gives no
