@@ -100,7 +100,8 @@ package olt_pkg;
   localparam int unsigned IrqHist1 = 10;
   localparam int unsigned IrqTimeMark = 11;
   localparam int unsigned IrqDumpDrop = 12;
-  localparam int unsigned NumIrq = 13;
+  localparam int unsigned IrqRefused = 13;
+  localparam int unsigned NumIrq = 14;
 
   // Soft reset bits
   localparam int unsigned SrstTrack = 0;

@@ -256,6 +256,7 @@ module olt_top
       .handoff_req_i (handoff_req),
       .handoff_rsp_o (handoff_rsp),
       .late_start_o  (irq_event[IrqLateStart]),
+      .refused_o     (irq_event[IrqRefused]),
       .epoch_drop_o  (irq_event[IrqEpochDrop])
   );
 

@@ -57,7 +57,8 @@
 #define OLT_IRQ_HIST1 (1u << 10)
 #define OLT_IRQ_TIME_MARK (1u << 11)
 #define OLT_IRQ_DUMP_DROP (1u << 12)
-#define OLT_IRQ_ALL 0x1FFFu
+#define OLT_IRQ_REFUSED (1u << 13)
+#define OLT_IRQ_ALL 0x3FFFu
 
 /* Time base */
 #define OLT_COUNT_LO 0x100u
@@ -239,6 +240,7 @@
 #define OLT_CH_POOL(word) (0x610u + 4u * (uint32_t)(word))
 #define OLT_CH_LATE(word) (0x620u + 4u * (uint32_t)(word))
 #define OLT_LATENCY_MAX 0x630u
+#define OLT_CH_REFUSED(word) (0x640u + 4u * (uint32_t)(word))
 
 /* Loop engine */
 #define OLT_LOOP_DROP_COUNT 0x700u

@@ -113,10 +113,12 @@ consumes the staging register and loads the fields into the context.
 At that load the start sample ``S`` is ``START_COUNT`` with
 ``START_AT_COUNT`` set and ``S0`` otherwise. With ``START_AT_COUNT`` set and
 ``START_COUNT`` below ``S0`` the start is refused: the channel returns to
-idle, ``CH_LATE`` is set and ``late_start_o`` pulses. Otherwise the lane
-raises a write-back request with the slot and ``S`` when it computed ``S``,
-and rewinds and fills as before. A channel has no rewind, fill or code word
-request before its load.
+idle, ``CH_LATE`` is set and ``late_start_o`` pulses. A start whose
+``INT_LEN x L`` is below 4, with the loaded fields or with the ``INT_LEN``
+of an ``ARM`` accepted before the load, is refused in the same way and sets
+``CH_REFUSED``. Otherwise the lane raises a write-back request with the slot
+and ``S`` when it computed ``S``, and rewinds and fills as before. A channel
+has no rewind, fill or code word request before its load.
 
 A lane's staging register is consumed at most 12 cycles after it was filled,
 so with all twelve channels of a lane taking ``GO`` in one frame the last
@@ -127,10 +129,10 @@ hand-off writes the row and sets the channel's ``GO`` as a register write
 would, and its start is fetched the same way.
 
 The interface changes as follows. The state field reads waiting from the
-take, and a refused late start returns it to idle at the load, at most 200
-cycles after the take. A start-group or update-group write that completes
-before the load may be taken by the start; the order is free. ``START_COUNT``
-reads ``S`` at most 200 cycles after the take.
+take, and a refused late or short start returns it to idle at the load, at
+most 200 cycles after the take. A start-group or update-group write that
+completes before the load may be taken by the start; the order is free.
+``START_COUNT`` reads ``S`` at most 200 cycles after the take.
 
 Arm and commit
 ~~~~~~~~~~~~~~
@@ -138,9 +140,13 @@ Arm and commit
 A ``CH_CTRL`` write that sets ``ARM`` on a waiting or active channel whose
 ``ARM`` is clear reads the channel's row and writes the boundary fields into
 the lane's armed store before it is answered: both rates with their load
-bits, ``INT_LEN``, ``SPACING``, both loop modes and the new loop configuration
-selector (80 bits). The armed store is a 1R1W RAM of 12 entries per lane
-(7,680 bits in all, so a macro). The same fetch writes the loop
+bits, ``INT_LEN``, ``SPACING``, both loop modes and the new loop
+configuration selector (80 bits). The armed store is a 1R1W RAM of 12
+entries per lane (7,680 bits in all, so a macro). Before the armed store is
+written, the ``INT_LEN`` of the row is checked against a two-bit class of
+the running ``L`` that the load recorded, and a short one refuses the write.
+An ``ARM`` accepted before the load leaves a two-bit class of its
+``INT_LEN`` for the load to check instead. The same fetch writes the loop
 configuration into ``olt_loop``. ``ARM`` then reaches the read stage
 ``CtrlLatency`` cycles after the write completes, exactly as before, and the
 read stage of an integration's last sample samples it as before. On a commit

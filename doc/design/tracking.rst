@@ -24,10 +24,12 @@ and the latency monitor (``olt_merge_monitor``).
      - Soft reset, frame line, measurement enable, loop update routing and
        the instances of the blocks below
    * - ``olt_ctx_csr.sv``
-     - Register decode and the register access state machine
+     - Register decode, the register access state machine and the
+       short-integration check of an ``ARM`` write
    * - ``olt_ctx_flags.sv``
-     - Channel flags (``GO``, stop, ``ARM``, commit wait, pool, late) and
-       control events on their way to the read stage
+     - Channel flags (``GO``, stop, ``ARM``, commit wait, pool, late,
+       refused), the class of each running ``L`` and of each early ``ARM``,
+       and control events on their way to the read stage
    * - ``olt_lane.sv``
      - State decode, merge, stage registers, boundary and commit, context
        of a running pass
@@ -39,7 +41,8 @@ and the latency monitor (``olt_merge_monitor``).
        hazard check
    * - ``olt_lane_start.sv``
      - Armed store, start values from the staging register, late-start
-       compare, boundary fields of a load or commit
+       compare and short-integration check, boundary fields of a load or
+       commit
    * - ``olt_lane_out.sv``
      - Dump record, measurement entry, merge and latency outputs
    * - ``olt_code.sv``
@@ -113,9 +116,9 @@ compare in series.
    * - 5
      - Write the dump. Write back the accumulators. Apply the commit or the
        load values. Push the code word request. Compare the start sample,
-       first half.
+       first half, and test ``INT_LEN x L`` of the loaded fields.
    * - 6
-     - Finish the late-start compare. Write back the per-sample state, the
+     - Finish the late-start compare and the short check. Write back the per-sample state, the
        signal, start and update configuration and the channel state. Raise
        the ``START_COUNT`` write-back. Start the tap offset multiply.
    * - 7, 8
@@ -282,6 +285,18 @@ when it computed ``S``. ``olt_shadow`` keeps one write-back per lane and
 serves it as a read-modify-write, so the lane never waits. A channel has no
 rewind, fill or code word request before its load.
 
+The load also applies the short-integration rule. Only ``L`` of 1 to 3 can
+make an ``INT_LEN`` of 1 or more short, so stage 5 classifies ``L`` into
+four classes (1, 2, 3, longer) and ``INT_LEN`` into four (0, 1, 2 or 3,
+longer), and a few gates tell whether ``INT_LEN x L`` is below 4. ``L`` of 0
+is always short. Stage 6 applies the same test to the ``INT_LEN`` class of
+an ``ARM`` accepted before the load, which ``olt_ctx_flags`` holds per
+channel. A short start is refused like a late one: the channel returns to
+idle, ``ARM`` clears, ``CH_REFUSED`` is set and ``refused_o`` pulses into
+``IRQ_STATUS.REFUSED``. A start that is late and short sets both bits. An
+accepted load records its class of ``L`` in ``olt_ctx_flags`` for the
+``ARM`` checks of the running channel. Hand-off starts load the same way.
+
 A stop taken between the take and the load clears the fetch request. A
 staging register that was already filled is consumed at the channel's next
 read stage and dropped, which is also the read stage that takes a new
@@ -307,6 +322,19 @@ cycle after the read, ``olt_fetch`` writes the boundary fields
 lane's armed store and the loop configuration into ``olt_loop``. The
 control event then leaves as for any ``CH_CTRL`` write, so ``ARM`` reaches
 the read stage ``CtrlLatency`` cycles after ``PREADY``.
+
+In that cycle, and before anything is written, ``olt_ctx_csr`` classifies
+the row's ``INT_LEN``. On a channel that has loaded, the
+write is refused with ``pslverr_o`` when that class and the recorded class
+of the running ``L`` give fewer than 4 chips. On a channel that has not
+loaded, the write is accepted and its class goes into the early ``ARM``
+record, which the load reads in stage 6 and which clears at the load, at a
+stop and at a ``GO`` written as zero. A load in stage 6 in the cycle of the
+check is not in the flags yet, so the check takes that load's outcome and
+class of ``L`` from the lane. An ``ARM`` whose channel goes idle before the
+check (its start refused in that cycle or earlier) is refused as on an idle
+channel. Every ``ARM`` is thus checked once, either at its write or at the
+load.
 
 The lane sees ``ARM`` only while the channel's commit-waiting bit is clear.
 When the read-stage sample turns out to be the last of its integration
@@ -391,7 +419,12 @@ Registers and hand-off
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``olt_ctx`` answers a register access one cycle after it sees the request,
-or later for descriptor words, which go through the shadow port.
+or later for descriptor words, which go through the shadow port. In the
+first cycle of an access ``olt_ctx_csr`` registers the decoded channel,
+lane, slot and word and the refusal of a descriptor write. The shadow port,
+the fetch and the flags see only these registers, so the APB address ends at
+a flop inside the tracking engine and never reaches the staging registers in
+the cycle it arrives.
 ``olt_regs`` completes the APB transfer with ``PREADY`` in the cycle after
 that answer. A ``CH_CTRL`` write travels through three event registers, so
 ``GO``, ``ARM`` and a stop reach a read stage exactly ``CtrlLatency`` cycles
@@ -448,6 +481,7 @@ writes a staging register.
 
 The tracking soft reset kills every pipeline stage for twelve cycles, sets
 every channel idle, clears ``GO``, stop, ``ARM`` and commit-waiting flags,
+the early ``ARM`` records,
 fetch requests, staging registers, waiting write-backs and pending updates,
 and releases the measurement latch. The dump queue is not flushed. The kill
 reaches ``srst_req_i`` in the cycle in which the write completes, and a
@@ -456,7 +490,7 @@ dump leaves the lane in stage 5 only if no kill cycle falls in stages 0 to
 completion reaches the queue and the loop engine. Its update later meets an
 idle channel and is dropped. A
 read-modify-write already started on a shadow bank completes. Descriptors,
-``CH_POOL``, ``CH_LATE``, ``LATENCY_MAX``, the sequence number and the drop
+``CH_POOL``, ``CH_LATE``, ``CH_REFUSED``, ``LATENCY_MAX``, the sequence number and the drop
 count keep their values. Code word responses that arrive afterwards are
 absorbed.
 
@@ -489,6 +523,12 @@ Decisions where the specification is open
      - Taken by that start when it reaches the row before the start fetch
    * - ``ARM`` while a start is pending
      - Accepted, and commits at the first boundary after the start
+   * - ``ARM`` whose check meets the load of its channel in the same cycle
+     - Checked against the ``L`` of that load, and refused when the load is
+       refused
+   * - ``ARM`` accepted while waiting, on its way to the read stage when
+       its start is refused
+     - Dropped; the channel stays idle and ``GO`` reads 0
    * - LFSR with 0 or more than 14 stages
      - Outputs 0
    * - Update for an idle or waiting channel, or one stopping in that slot
@@ -547,7 +587,9 @@ and a measurement reader, and compares every dump, measurement entry and
 merge probe event with a channel model in the bench. The directed sequence
 covers LFSR and memory codes with secondary codes, BOC, all spacings, five
 lanes dumping in one cycle, a commit, stop and automatic restart, a late
-start, hand-off, an epoch drop, ``LATENCY_MAX`` and the soft reset. The
+start, short starts (alone, late as well, and through an ``ARM`` written
+before the load), ``ARM`` writes checked against the running ``L``,
+hand-off, an epoch drop, ``LATENCY_MAX`` and the soft reset. The
 stress sequence starts all 96 channels on one sample with a loop stand-in
 that accepts one dump every 8 cycles and answers 150 cycles later, then
 arms all 96 channels between two boundaries so that they commit on one
@@ -563,8 +605,7 @@ configuration of its integration, and answers each ``commit`` dump on
    * - Sequence
      - Result
    * - Directed
-     - 938 checks passed, 0 failed: 107 dumps, 106 merges, 3 records, 1
-       drop
+     - 1,030 checks passed, 0 failed: 112 dumps, 112 merges, 3 records
    * - Stress
      - 5,073 checks passed, 0 failed: 732 dumps; ``LATENCY_MAX`` 79
        frames (948 cycles); 96 commits on one sample, every ``ARM`` clear

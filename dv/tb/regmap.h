@@ -72,7 +72,7 @@ constexpr uint32_t kIrqDumpError = 1u << 4;
 constexpr uint32_t kIrqMeasError = 1u << 5;
 constexpr uint32_t kIrqEpochDrop = 1u << 6;
 constexpr uint32_t kIrqDumpDrop = 1u << 12;
-constexpr uint32_t kIrqAll = 0x1FFF;
+constexpr uint32_t kIrqAll = 0x3FFF;
 
 // Offsets typed in from the register map must agree with the C header
 static_assert(kId == OLT_ID && kIdValue == OLT_ID_VALUE && kCtrl == OLT_CTRL, "global registers");

@@ -50,6 +50,7 @@ module olt_ctx
 
     // Interrupt events
     output logic late_start_o,
+    output logic refused_o,
     output logic epoch_drop_o
 );
 
@@ -137,6 +138,14 @@ module olt_ctx
   logic [NumLanes-1:0][SlotWidth-1:0] commit_slot;
   logic [NumLanes-1:0] start_done;
   logic [NumLanes-1:0] start_late;
+  logic [NumLanes-1:0] start_short;
+  logic [NumLanes-1:0] start_refused;
+  olt_len_class_e [NumLanes-1:0] start_len;
+  channel_vec_t refused;
+  channel_vec_t loaded;
+  channel_vec_t arm_early;
+  olt_len_class_e [NumLanes-1:0][NumSlots-1:0] run_len;
+  olt_int_class_e [NumLanes-1:0][NumSlots-1:0] arm_class;
   logic [NumLanes-1:0][SlotWidth-1:0] start_slot;
   olt_stage_t [NumLanes-1:0] stage;
   logic [NumLanes-1:0] stage_take;
@@ -202,6 +211,8 @@ module olt_ctx
         .commit_slot_o  (commit_slot[l]),
         .start_done_o   (start_done[l]),
         .start_late_o   (start_late[l]),
+        .start_short_o  (start_short[l]),
+        .start_len_o    (start_len[l]),
         .start_slot_o   (start_slot[l]),
         .state_o        (state[l]),
         .starting_o     (starting[l]),
@@ -213,6 +224,8 @@ module olt_ctx
         .count_we_o     (count_we[l]),
         .count_slot_o   (count_slot[l]),
         .count_o        (count_value[l]),
+        .arm_early_i    (arm_early[l]),
+        .arm_class_i    (arm_class[l]),
         .update_we_i    (update_valid_i && update_lane == LaneWidth'(l) && !kill),
         .update_slot_i  (update_slot),
         .update_i       (update),
@@ -295,9 +308,11 @@ module olt_ctx
       .fetch_row_o    (fetch_row)
   );
 
-  // Start and ARM fetches
+  // Start and ARM fetches, where a refused start is late, short or both
   logic arm_fetch_done;
   logic [NumLanes-1:0][CfgSelectWidth-1:0] dump_select;
+
+  assign start_refused = start_late | start_short;
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_dump_select
     assign dump_select[l] = dump[l].cfg_select;
@@ -315,7 +330,7 @@ module olt_ctx
       .stage_take_i      (stage_take),
       .starting_i        (starting),
       .start_done_i      (start_done),
-      .start_late_i      (start_late),
+      .start_late_i      (start_refused),
       .start_slot_i      (start_slot),
       .commit_done_i     (commit_done),
       .commit_slot_i     (commit_slot),
@@ -402,6 +417,9 @@ module olt_ctx
   channel_vec_t pool_write;
   logic pool_write_en;
   channel_vec_t late_clear;
+  channel_vec_t refused_clear;
+  logic arm_early_valid;
+  olt_int_class_e arm_early_class;
   logic event_valid;
   logic [ChannelWidth-1:0] event_channel;
   logic event_go;
@@ -416,15 +434,25 @@ module olt_ctx
       .arm_i           (arm_set),
       .pool_i          (pool),
       .late_i          (late),
+      .refused_i       (refused),
       .state_i         (state_visible),
       .events_busy_i   (events_busy),
       .pool_write_o    (pool_write),
       .pool_write_en_o (pool_write_en),
       .late_clear_o    (late_clear),
+      .refused_clear_o (refused_clear),
       .event_valid_o   (event_valid),
       .event_channel_o (event_channel),
       .event_go_o      (event_go),
       .event_arm_o     (event_arm),
+      .loaded_i        (loaded),
+      .run_len_i       (run_len),
+      .load_done_i     (start_done),
+      .load_slot_i     (start_slot),
+      .load_refused_i  (start_refused),
+      .load_len_i      (start_len),
+      .arm_early_o     (arm_early_valid),
+      .early_class_o   (arm_early_class),
       .latency_max_i   (latency_max),
       .latency_read_o  (latency_read),
       .shadow_ready_i  (shadow_ready),
@@ -471,6 +499,8 @@ module olt_ctx
       .commit_slot_i    (commit_slot),
       .start_done_i     (start_done),
       .start_late_i     (start_late),
+      .start_short_i    (start_short),
+      .start_len_i      (start_len),
       .start_slot_i     (start_slot),
       .starting_i       (starting),
       .active_i         (active),
@@ -481,6 +511,9 @@ module olt_ctx
       .pool_write_i     (pool_write),
       .pool_write_en_i  (pool_write_en),
       .late_clear_i     (late_clear),
+      .refused_clear_i  (refused_clear),
+      .arm_early_i      (arm_early_valid),
+      .arm_early_class_i(arm_early_class),
       .handoff_we_i     (handoff_we),
       .handoff_channel_i(handoff_channel_q),
       .commit_taken_i   (commit_taken_i),
@@ -490,10 +523,16 @@ module olt_ctx
       .arm_ready_o      (arm_ready),
       .pool_o           (pool),
       .late_o           (late),
+      .refused_o        (refused),
+      .loaded_o         (loaded),
+      .run_len_o        (run_len),
+      .arm_early_o      (arm_early),
+      .arm_class_o      (arm_class),
       .go_o             (go_visible),
       .stopping_o       (stopping),
       .events_busy_o    (events_busy),
-      .late_start_o     (late_start_o)
+      .late_start_o     (late_start_o),
+      .refused_irq_o    (refused_o)
   );
 
   // Latency maximum and merge probe

@@ -16,6 +16,7 @@ module olt_ctx_csr
     input logic          [NumLanes-1:0][NumSlots-1:0] arm_i,
     input logic          [NumLanes-1:0][NumSlots-1:0] pool_i,
     input logic          [NumLanes-1:0][NumSlots-1:0] late_i,
+    input logic          [NumLanes-1:0][NumSlots-1:0] refused_i,
     input olt_ch_state_e [NumLanes-1:0][NumSlots-1:0] state_i,
     input logic                                       events_busy_i,
 
@@ -23,10 +24,22 @@ module olt_ctx_csr
     output logic [    NumLanes-1:0][NumSlots-1:0] pool_write_o,
     output logic                                  pool_write_en_o,
     output logic [    NumLanes-1:0][NumSlots-1:0] late_clear_o,
+    output logic [    NumLanes-1:0][NumSlots-1:0] refused_clear_o,
     output logic                                  event_valid_o,
     output logic [ChannelWidth-1:0]               event_channel_o,
     output logic                                  event_go_o,
     output logic                                  event_arm_o,
+
+    // Short-integration check of an ARM: the running L of a loaded channel, or a load in
+    // its last stage now, and the record of an ARM accepted before the load
+    input  logic           [NumLanes-1:0][ NumSlots-1:0] loaded_i,
+    input  olt_len_class_e [NumLanes-1:0][ NumSlots-1:0] run_len_i,
+    input  logic           [NumLanes-1:0]                load_done_i,
+    input  logic           [NumLanes-1:0][SlotWidth-1:0] load_slot_i,
+    input  logic           [NumLanes-1:0]                load_refused_i,
+    input  olt_len_class_e [NumLanes-1:0]                load_len_i,
+    output logic                                         arm_early_o,
+    output olt_int_class_e                               early_class_o,
 
     // Latency maximum
     input  logic [LatencyWidth-1:0] latency_max_i,
@@ -79,10 +92,40 @@ module olt_ctx_csr
   assign csr_channel = ChannelWidth'(csr_addr[13:7] - 7'(DescBase >> 7));
   assign csr_offset = {csr_addr[6:2], 2'b00};
   assign csr_word_index = desc_word_index(csr_offset);
-  assign lane_o = channel_lane(csr_channel);
-  assign slot_o = channel_slot(csr_channel);
-  assign word_o = csr_word_index[DescWordWidth-1:0];
   assign vector_word = csr_addr[3:2];
+
+  // Hold the decoded descriptor access from its first cycle on. The shadow, the fetch
+  // and the flags see only these flops, so the APB address never reaches their state in
+  // the cycle it arrives.
+  logic [ChannelWidth-1:0] channel_q;
+  logic [LaneWidth-1:0] lane_q;
+  logic [SlotWidth-1:0] slot_q;
+  logic [DescWordWidth-1:0] word_q;
+  logic ctrl_q;
+  logic write_refused_q;
+  logic desc_write_refused;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      channel_q <= '0;
+      lane_q <= '0;
+      slot_q <= '0;
+      word_q <= '0;
+      ctrl_q <= 1'b0;
+      write_refused_q <= 1'b0;
+    end else if (csr_state_q == CsrIdle) begin
+      channel_q <= csr_channel;
+      lane_q <= channel_lane(csr_channel);
+      slot_q <= channel_slot(csr_channel);
+      word_q <= csr_word_index[DescWordWidth-1:0];
+      ctrl_q <= csr_offset == OffsetChCtrl;
+      write_refused_q <= desc_write_refused;
+    end
+  end
+
+  assign lane_o = lane_q;
+  assign slot_o = slot_q;
+  assign word_o = word_q;
 
   // Decide an access in its first cycle
   logic csr_accept;
@@ -107,7 +150,7 @@ module olt_ctx_csr
   olt_ch_state_e visible_state;
 
   always_comb begin
-    visible_state = state_i[lane_o][slot_o];
+    visible_state = state_i[channel_lane(csr_channel)][channel_slot(csr_channel)];
     if (!flat_go[csr_channel]) begin
       visible_state = ChIdle;
     end else if (visible_state == ChIdle) begin
@@ -131,6 +174,7 @@ module olt_ctx_csr
     pool_write_o = pool_i;
     pool_write_en_o = 1'b0;
     late_clear_o = '0;
+    refused_clear_o = '0;
     latency_read_o = 1'b0;
     flat = '0;
     if (csr_accept && csr_page) begin
@@ -139,6 +183,7 @@ module olt_ctx_csr
         OffsetChActive: flat = flat_go;
         OffsetChPool: flat = flat_pool;
         OffsetChLate: flat = late_i;
+        OffsetChRefused: flat = refused_i;
         default: flat = '0;
       endcase
       padded = (3 * 32)'(flat);
@@ -146,7 +191,8 @@ module olt_ctx_csr
         csr_err_now    = csr_req_i.write;
         latency_read_o = !csr_req_i.write;
         csr_rdata_now  = 32'(latency_max_i);
-      end else if (vector_word == 2'd3 || csr_addr[7:4] > 4'h2) begin
+      end else if (vector_word == 2'd3 ||
+                   (csr_addr[7:4] > 4'h2 && (csr_addr[7:0] & 8'hF0) != OffsetChRefused)) begin
         csr_err_now = 1'b1;
       end else begin
         csr_rdata_now = padded[32*vector_word+:32];
@@ -161,6 +207,11 @@ module olt_ctx_csr
               padded = '0;
               padded[32*vector_word+:32] = csr_req_i.wdata;
               late_clear_o = padded[NumChannels-1:0];
+            end
+            OffsetChRefused: begin
+              padded = '0;
+              padded[32*vector_word+:32] = csr_req_i.wdata;
+              refused_clear_o = padded[NumChannels-1:0];
             end
             default: csr_err_now = 1'b1;
           endcase
@@ -197,23 +248,50 @@ module olt_ctx_csr
     // Send the accepted ARM on once its boundary fields are in the armed store
     if (arm_fetch_done_o) begin
       event_valid_o = 1'b1;
-      event_channel_o = csr_channel;
+      event_channel_o = channel_q;
       event_go_o = 1'b1;
       event_arm_o = 1'b1;
     end
   end
 
   // Descriptor word access once its port is free
-  logic desc_write_refused;
+  logic [DescWordWidth-1:0] csr_word;
 
+  assign csr_word = csr_word_index[DescWordWidth-1:0];
   assign desc_write_refused = flat_pool[csr_channel] ||
-      (word_o >= DescWordWidth'(UpdateWordBase) && flat_arm[csr_channel]) ||
-      (word_o == DescWordWidth'(WordUpdCtrl) && upd_ctrl_bad) ||
-      (word_o == DescWordWidth'(WordCodeRate) && csr_req_i.wdata > MaxCodeRate);
+      (csr_word >= DescWordWidth'(UpdateWordBase) && flat_arm[csr_channel]) ||
+      (csr_word == DescWordWidth'(WordUpdCtrl) && upd_ctrl_bad) ||
+      (csr_word == DescWordWidth'(WordCodeRate) && csr_req_i.wdata > MaxCodeRate);
   assign shadow_read_o = csr_state_q == CsrRead;
-  assign shadow_write_o = csr_state_q == CsrWrite && !desc_write_refused;
+  assign shadow_write_o = csr_state_q == CsrWrite && !write_refused_q;
   assign shadow_fetch_o = csr_state_q == CsrFetch;
-  assign arm_fetch_done_o = csr_state_q == CsrData && csr_offset == OffsetChCtrl;
+
+  // Check the armed INT_LEN against the running L once the row is read. A load in its
+  // last stage now is not in the flags yet, so its outcome and L come from the lane. Only
+  // INT_LEN of the row is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  olt_desc_t arm_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  olt_int_class_e arm_int;
+  logic arm_same_load;
+  olt_len_class_e arm_len;
+  logic arm_checked;
+  logic arm_short;
+  logic arm_refused;
+
+  assign arm_desc = desc_from_words(row_i);
+  assign arm_int = int_class(arm_desc.update.int_len);
+  assign arm_same_load = load_done_i[lane_q] && load_slot_i[lane_q] == slot_q;
+  assign arm_len = arm_same_load ? load_len_i[lane_q] : run_len_i[lane_q][slot_q];
+  assign arm_checked = arm_same_load || loaded_i[lane_q][slot_q];
+  assign arm_short = arm_checked && integration_short(arm_int, arm_len);
+  assign arm_refused = (arm_same_load && load_refused_i[lane_q]) || !flat_go[channel_q] ||
+      arm_short;
+  assign arm_fetch_done_o = csr_state_q == CsrData && ctrl_q && !arm_refused;
+
+  // An ARM accepted before the load leaves its INT_LEN class for the load to check
+  assign arm_early_o = arm_fetch_done_o && !arm_checked;
+  assign early_class_o = arm_int;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,7 +317,7 @@ module olt_ctx_csr
           end
         end
         CsrWrite: begin
-          if (desc_write_refused) begin
+          if (write_refused_q) begin
             csr_state_q <= CsrAck;
             csr_err_q   <= 1'b1;
             csr_rdata_q <= '0;
@@ -249,7 +327,7 @@ module olt_ctx_csr
         end
         CsrData: begin
           csr_state_q <= CsrAck;
-          csr_err_q   <= 1'b0;
+          csr_err_q   <= ctrl_q && !arm_fetch_done_o;
           csr_rdata_q <= csr_req_i.write ? '0 : row_i[word_o];
         end
         default: begin
@@ -277,6 +355,7 @@ module olt_ctx_csr
   `OLT_ASSERT(access_bound_a, access_wait_q < ($clog2(AccessBound + 1))'(AccessBound - 1), clk_i,
               rst_ni)
   `OLT_ASSERT(arm_row_arrived_a, !arm_fetch_done_o || row_done_i, clk_i, rst_ni)
+  `OLT_ASSERT(held_channel_a, csr_state_q == CsrIdle || channel_q == csr_channel, clk_i, rst_ni)
   `OLT_ASSERT(csr_row_arrived_a, csr_state_q != CsrData || row_done_i, clk_i, rst_ni)
   `OLT_ASSERT(csr_request_held_a, csr_state_q == CsrIdle || csr_req_i.valid, clk_i, rst_ni)
   `OLT_ASSERT_KNOWN(csr_ready_known_a, csr_rsp_o.ready, clk_i, rst_ni)

@@ -9,16 +9,18 @@ module olt_ctx_flags
     input logic kill_i,
 
     // Lane links
-    input logic [SlotWidth-1:0]                slot_i,
-    input logic [ NumLanes-1:0]                take_go_i,
-    input logic [ NumLanes-1:0]                take_stop_i,
-    input logic [ NumLanes-1:0]                commit_done_i,
-    input logic [ NumLanes-1:0][SlotWidth-1:0] commit_slot_i,
-    input logic [ NumLanes-1:0]                start_done_i,
-    input logic [ NumLanes-1:0]                start_late_i,
-    input logic [ NumLanes-1:0][SlotWidth-1:0] start_slot_i,
-    input logic [ NumLanes-1:0][ NumSlots-1:0] starting_i,
-    input logic [ NumLanes-1:0][ NumSlots-1:0] active_i,
+    input logic           [SlotWidth-1:0]                slot_i,
+    input logic           [ NumLanes-1:0]                take_go_i,
+    input logic           [ NumLanes-1:0]                take_stop_i,
+    input logic           [ NumLanes-1:0]                commit_done_i,
+    input logic           [ NumLanes-1:0][SlotWidth-1:0] commit_slot_i,
+    input logic           [ NumLanes-1:0]                start_done_i,
+    input logic           [ NumLanes-1:0]                start_late_i,
+    input logic           [ NumLanes-1:0]                start_short_i,
+    input olt_len_class_e [ NumLanes-1:0]                start_len_i,
+    input logic           [ NumLanes-1:0][SlotWidth-1:0] start_slot_i,
+    input logic           [ NumLanes-1:0][ NumSlots-1:0] starting_i,
+    input logic           [ NumLanes-1:0][ NumSlots-1:0] active_i,
 
     // Register writes
     input logic                                  event_valid_i,
@@ -28,6 +30,11 @@ module olt_ctx_flags
     input logic [    NumLanes-1:0][NumSlots-1:0] pool_write_i,
     input logic                                  pool_write_en_i,
     input logic [    NumLanes-1:0][NumSlots-1:0] late_clear_i,
+    input logic [    NumLanes-1:0][NumSlots-1:0] refused_clear_i,
+
+    // ARM accepted before the load, with the class of its INT_LEN, on the event channel
+    input logic           arm_early_i,
+    input olt_int_class_e arm_early_class_i,
 
     // Hand-off and loop engine commits
     input logic                                 handoff_we_i,
@@ -35,16 +42,22 @@ module olt_ctx_flags
     input olt_commit_taken_t                    commit_taken_i,
 
     // Flags
-    output logic [NumLanes-1:0][NumSlots-1:0] go_pend_o,
-    output logic [NumLanes-1:0][NumSlots-1:0] stop_pend_o,
-    output logic [NumLanes-1:0][NumSlots-1:0] arm_o,
-    output logic [NumLanes-1:0][NumSlots-1:0] arm_ready_o,
-    output logic [NumLanes-1:0][NumSlots-1:0] pool_o,
-    output logic [NumLanes-1:0][NumSlots-1:0] late_o,
-    output logic [NumLanes-1:0][NumSlots-1:0] go_o,
-    output logic [NumLanes-1:0][NumSlots-1:0] stopping_o,
-    output logic                              events_busy_o,
-    output logic                              late_start_o
+    output logic           [NumLanes-1:0][NumSlots-1:0] go_pend_o,
+    output logic           [NumLanes-1:0][NumSlots-1:0] stop_pend_o,
+    output logic           [NumLanes-1:0][NumSlots-1:0] arm_o,
+    output logic           [NumLanes-1:0][NumSlots-1:0] arm_ready_o,
+    output logic           [NumLanes-1:0][NumSlots-1:0] pool_o,
+    output logic           [NumLanes-1:0][NumSlots-1:0] late_o,
+    output logic           [NumLanes-1:0][NumSlots-1:0] refused_o,
+    output logic           [NumLanes-1:0][NumSlots-1:0] loaded_o,
+    output olt_len_class_e [NumLanes-1:0][NumSlots-1:0] run_len_o,
+    output logic           [NumLanes-1:0][NumSlots-1:0] arm_early_o,
+    output olt_int_class_e [NumLanes-1:0][NumSlots-1:0] arm_class_o,
+    output logic           [NumLanes-1:0][NumSlots-1:0] go_o,
+    output logic           [NumLanes-1:0][NumSlots-1:0] stopping_o,
+    output logic                                        events_busy_o,
+    output logic                                        late_start_o,
+    output logic                                        refused_irq_o
 );
 
   `include "olt_assert.svh"
@@ -75,6 +88,10 @@ module olt_ctx_flags
   channel_vec_t pool_q;
   channel_vec_t late_q;
   channel_vec_t stopping_q;
+  channel_vec_t refused_q;
+  channel_vec_t arm_early_q;
+  olt_int_class_e [NumLanes-1:0][NumSlots-1:0] arm_class_q;
+  olt_len_class_e [NumLanes-1:0][NumSlots-1:0] run_len_q;
 
   assign go_pend_o = go_pend_q;
   assign stop_pend_o = stop_pend_q;
@@ -83,6 +100,13 @@ module olt_ctx_flags
   assign pool_o = pool_q;
   assign late_o = late_q;
   assign stopping_o = stopping_q;
+  assign refused_o = refused_q;
+  assign arm_early_o = arm_early_q;
+  assign arm_class_o = arm_class_q;
+  assign run_len_o = run_len_q;
+
+  // A channel has loaded from its load until its stop or a new start is on its way
+  assign loaded_o = active_i & ~stop_pend_q & ~stopping_q & ~go_pend_q;
 
   // A channel reads GO from its register write until its stop is on its way. The lane's
   // state reads active for a few cycles after it has taken a stop, so a stopping channel
@@ -145,6 +169,8 @@ module olt_ctx_flags
   logic [NumChannels-1:0] pool_next;
   logic [NumChannels-1:0] late_next;
   logic [NumChannels-1:0] stopping_next;
+  logic [NumChannels-1:0] refused_next;
+  logic [NumChannels-1:0] arm_early_next;
   logic [NumChannels-1:0] go_flat;
   logic idle_now;
 
@@ -157,6 +183,11 @@ module olt_ctx_flags
     commit_wait_next = commit_wait_q;
     pool_next = pool_write_en_i ? pool_write_i : pool_q;
     late_next = late_q & ~late_clear_i;
+    refused_next = refused_q & ~refused_clear_i;
+    arm_early_next = arm_early_q;
+    if (arm_early_i) begin
+      arm_early_next[event_channel_i] = 1'b1;
+    end
 
     // Stopping lasts from the stop's take until the lane's state reads idle
     stopping_next = stopping_q & flat_active;
@@ -171,20 +202,24 @@ module olt_ctx_flags
         arm_next[lane_channel(LaneWidth'(l), slot_i)] = 1'b0;
         commit_wait_next[lane_channel(LaneWidth'(l), slot_i)] = 1'b0;
         stopping_next[lane_channel(LaneWidth'(l), slot_i)] = active_i[l][slot_i];
+        arm_early_next[lane_channel(LaneWidth'(l), slot_i)] = 1'b0;
       end
     end
 
-    // Register writes of GO and ARM, where idle means neither started nor about to start
+    // Register writes of GO and ARM, where idle means neither started nor about to start.
+    // An ARM write always found its channel started, so when the channel has gone idle
+    // since (its start was refused) the write must not start it again.
     if (csr_apply.valid) begin
       idle_now = !flat_go[csr_apply.channel];
       if (csr_apply.go) begin
-        if (idle_now) begin
+        if (csr_apply.arm) begin
+          arm_next[csr_apply.channel] = !idle_now;
+        end else if (idle_now) begin
           go_next[csr_apply.channel] = 1'b1;
-        end else if (csr_apply.arm) begin
-          arm_next[csr_apply.channel] = 1'b1;
         end
       end else begin
         arm_next[csr_apply.channel] = 1'b0;
+        arm_early_next[csr_apply.channel] = 1'b0;
         if (go_flat[csr_apply.channel]) begin
           go_next[csr_apply.channel] = 1'b0;
         end else if (!idle_now) begin
@@ -208,14 +243,23 @@ module olt_ctx_flags
       commit_wait_next[commit_taken_i.channel] = 1'b0;
     end
 
-    // Commits wait for the loop engine, refused starts clear ARM
+    // Commits wait for the loop engine, refused starts clear ARM, and a load takes the
+    // check of an early ARM
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (commit_done_i[l]) begin
         commit_wait_next[lane_channel(LaneWidth'(l), commit_slot_i[l])] = 1'b1;
       end
+      if (start_done_i[l]) begin
+        arm_early_next[lane_channel(LaneWidth'(l), start_slot_i[l])] = 1'b0;
+      end
+      if (start_done_i[l] && (start_late_i[l] || start_short_i[l])) begin
+        arm_next[lane_channel(LaneWidth'(l), start_slot_i[l])] = 1'b0;
+      end
       if (start_done_i[l] && start_late_i[l]) begin
-        arm_next[lane_channel(LaneWidth'(l), start_slot_i[l])]  = 1'b0;
         late_next[lane_channel(LaneWidth'(l), start_slot_i[l])] = 1'b1;
+      end
+      if (start_done_i[l] && start_short_i[l]) begin
+        refused_next[lane_channel(LaneWidth'(l), start_slot_i[l])] = 1'b1;
       end
     end
 
@@ -225,6 +269,7 @@ module olt_ctx_flags
       arm_next = '0;
       commit_wait_next = '0;
       stopping_next = '0;
+      arm_early_next = '0;
     end
   end
 
@@ -237,6 +282,10 @@ module olt_ctx_flags
       pool_q <= '0;
       late_q <= '0;
       stopping_q <= '0;
+      refused_q <= '0;
+      arm_early_q <= '0;
+      arm_class_q <= '0;
+      run_len_q <= '0;
     end else begin
       go_pend_q <= go_next;
       stop_pend_q <= stop_next;
@@ -245,6 +294,17 @@ module olt_ctx_flags
       pool_q <= pool_next;
       late_q <= late_next;
       stopping_q <= stopping_next;
+      refused_q <= refused_next;
+      arm_early_q <= arm_early_next;
+      if (arm_early_i) begin
+        arm_class_q[channel_lane(event_channel_i)][channel_slot(event_channel_i)] <=
+            arm_early_class_i;
+      end
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (start_done_i[l] && !start_late_i[l] && !start_short_i[l]) begin
+          run_len_q[l][start_slot_i[l]] <= start_len_i[l];
+        end
+      end
     end
   end
 
@@ -253,6 +313,14 @@ module olt_ctx_flags
       late_start_o <= 1'b0;
     end else begin
       late_start_o <= (start_done_i & start_late_i) != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_irq_o <= 1'b0;
+    end else begin
+      refused_irq_o <= (start_done_i & start_short_i) != '0;
     end
   end
 

@@ -21,28 +21,32 @@ module olt_lane
     input logic                           meas_en_i,
 
     // Channel control in the read stage
-    input  logic                          go_i,
-    input  logic                          stop_i,
-    input  logic                          arm_i,
-    output logic                          take_go_o,
-    output logic                          take_stop_o,
-    output logic                          commit_done_o,
-    output logic          [SlotWidth-1:0] commit_slot_o,
-    output logic                          start_done_o,
-    output logic                          start_late_o,
-    output logic          [SlotWidth-1:0] start_slot_o,
-    output olt_ch_state_e [ NumSlots-1:0] state_o,
-    output logic          [ NumSlots-1:0] starting_o,
+    input  logic                           go_i,
+    input  logic                           stop_i,
+    input  logic                           arm_i,
+    output logic                           take_go_o,
+    output logic                           take_stop_o,
+    output logic                           commit_done_o,
+    output logic           [SlotWidth-1:0] commit_slot_o,
+    output logic                           start_done_o,
+    output logic                           start_late_o,
+    output logic                           start_short_o,
+    output olt_len_class_e                 start_len_o,
+    output logic           [SlotWidth-1:0] start_slot_o,
+    output olt_ch_state_e  [ NumSlots-1:0] state_o,
+    output logic           [ NumSlots-1:0] starting_o,
 
     // Staged start, armed fields and the start count write-back
-    input  olt_stage_t                  stage_i,
-    output logic                        stage_take_o,
-    input  logic                        armed_we_i,
-    input  logic       [ SlotWidth-1:0] armed_slot_i,
-    input  olt_armed_t                  armed_i,
-    output logic                        count_we_o,
-    output logic       [ SlotWidth-1:0] count_slot_o,
-    output logic       [CountWidth-1:0] count_o,
+    input  olt_stage_t                      stage_i,
+    output logic                            stage_take_o,
+    input  logic                            armed_we_i,
+    input  logic           [ SlotWidth-1:0] armed_slot_i,
+    input  olt_armed_t                      armed_i,
+    output logic                            count_we_o,
+    output logic           [ SlotWidth-1:0] count_slot_o,
+    output logic           [CountWidth-1:0] count_o,
+    input  logic           [  NumSlots-1:0] arm_early_i,
+    input  olt_int_class_e [  NumSlots-1:0] arm_class_i,
 
     // Loop updates
     input logic                         update_we_i,
@@ -123,6 +127,9 @@ module olt_lane
   olt_sample_t [NumBands-1:0] s1_samples_q;
   olt_pending_t pending;
   logic s6_late;
+  logic s6_short;
+  logic s6_refused;
+  olt_len_class_e s6_len;
   pass_t p6_q;
 
   olt_lane_read u_read (
@@ -166,7 +173,7 @@ module olt_lane
       .s6_valid_i   (p6_q.valid),
       .s6_slot_i    (stage_slot[6]),
       .s6_load_i    (p6_q.load),
-      .s6_late_i    (s6_late),
+      .s6_refused_i (s6_refused),
       .s6_stop_i    (p6_q.stop),
       .s6_run_i     (p6_q.run),
       .s6_activate_i(p6_q.activate),
@@ -233,7 +240,7 @@ module olt_lane
       .s5_acc_i     (s5_acc_q),
       .s6_valid_i   (p6_q.valid),
       .s6_load_i    (p6_q.load),
-      .s6_late_i    (s6_late),
+      .s6_refused_i (s6_refused),
       .s6_run_i     (p6_q.run),
       .s6_take_i    (p6_q.take),
       .s6_commit_i  (s6_commit_q),
@@ -430,7 +437,12 @@ module olt_lane
       .s5_update_o    (s5_update),
       .s6_dyn_o       (s6_start_dyn),
       .s6_sig_o       (s6_start_sig),
+      .s6_slot_i      (stage_slot[6]),
+      .arm_early_i    (arm_early_i),
+      .arm_class_i    (arm_class_i),
       .s6_late_o      (s6_late),
+      .s6_short_o     (s6_short),
+      .s6_len_o       (s6_len),
       .s6_count_we_o  (s6_count_we)
   );
 
@@ -595,9 +607,13 @@ module olt_lane
   end
 
   assign start_done_o = p6_q.valid && p6_q.load;
+  // A start that is late, short or both returns the channel to idle
+  assign s6_refused = s6_late || s6_short;
   assign start_late_o = s6_late;
+  assign start_short_o = s6_short;
+  assign start_len_o = s6_len;
   assign start_slot_o = stage_slot[6];
-  assign count_we_o = p6_q.valid && p6_q.load && !s6_late && s6_count_we;
+  assign count_we_o = p6_q.valid && p6_q.load && !s6_refused && s6_count_we;
   assign count_slot_o = stage_slot[6];
   assign count_o = s6_start_sig.start_count;
 

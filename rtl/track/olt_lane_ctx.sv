@@ -37,7 +37,7 @@ module olt_lane_ctx
     input olt_ctx_acc_t                   s5_acc_i,
     input logic                           s6_valid_i,
     input logic                           s6_load_i,
-    input logic                           s6_late_i,
+    input logic                           s6_refused_i,
     input logic                           s6_run_i,
     input logic                           s6_take_i,
     input logic                           s6_commit_i,
@@ -103,7 +103,7 @@ module olt_lane_ctx
   // Stage 6: write back a running pass or a load
   logic s6_start_ok;
 
-  assign s6_start_ok = s6_load_i && !s6_late_i;
+  assign s6_start_ok = s6_load_i && !s6_refused_i;
   assign dyn_we = s6_valid_i && (s6_start_ok || s6_run_i);
   assign dyn_wdata = s6_load_i ? s6_load_dyn_i : s6_dyn_i;
   assign sig_we = s6_valid_i && s6_start_ok;

@@ -56,7 +56,7 @@ module olt_lane_read
     input logic                 s6_valid_i,
     input logic [SlotWidth-1:0] s6_slot_i,
     input logic                 s6_load_i,
-    input logic                 s6_late_i,
+    input logic                 s6_refused_i,
     input logic                 s6_stop_i,
     input logic                 s6_run_i,
     input logic                 s6_activate_i,
@@ -218,8 +218,8 @@ module olt_lane_read
       if (s6_valid_i) begin
         if (s6_load_i) begin
           starting_q[s6_slot_i] <= 1'b0;
-          state_q[s6_slot_i] <= s6_late_i ? ChIdle : ChWait;
-          if (!s6_late_i) begin
+          state_q[s6_slot_i] <= s6_refused_i ? ChIdle : ChWait;
+          if (!s6_refused_i) begin
             carr_gen_q[s6_slot_i] <= s6_carr_gen_i;
             code_gen_q[s6_slot_i] <= s6_code_gen_i;
           end

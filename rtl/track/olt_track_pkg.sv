@@ -54,6 +54,7 @@ package olt_track_pkg;
   localparam logic [7:0] OffsetChPool = 8'h10;
   localparam logic [7:0] OffsetChLate = 8'h20;
   localparam logic [7:0] OffsetLatencyMax = 8'h30;
+  localparam logic [7:0] OffsetChRefused = 8'h40;
 
   // Width of the dump-to-merge latency kept per channel, in frames
   localparam int unsigned LatencyWidth = 16;
@@ -180,6 +181,44 @@ package olt_track_pkg;
 
   // Shadow descriptor words of one channel
   typedef logic [NumDescWords-1:0][31:0] olt_desc_words_t;
+
+  // Code length of a running channel, where it can make an integration short
+  typedef enum logic [1:0] {
+    LenLong  = 2'd0,
+    LenOne   = 2'd1,
+    LenTwo   = 2'd2,
+    LenThree = 2'd3
+  } olt_len_class_e;
+
+  // INT_LEN as far as the short-integration rule tells values apart
+  typedef enum logic [1:0] {
+    IntZero  = 2'd0,
+    IntOne   = 2'd1,
+    IntShort = 2'd2,
+    IntLong  = 2'd3
+  } olt_int_class_e;
+
+  // Classify L; a length of 0 never runs, because its start is refused
+  function automatic olt_len_class_e len_class(logic [ChipWidth-1:0] code_len);
+    return code_len < ChipWidth'(4) ? olt_len_class_e'(code_len[1:0]) : LenLong;
+  endfunction
+
+  function automatic olt_int_class_e int_class(logic [EpochWidth-1:0] int_len);
+    if (int_len == '0) begin
+      return IntZero;
+    end else if (int_len == EpochWidth'(1)) begin
+      return IntOne;
+    end else if (int_len < EpochWidth'(4)) begin
+      return IntShort;
+    end
+    return IntLong;
+  endfunction
+
+  // INT_LEN x L below 4 chips
+  function automatic logic integration_short(olt_int_class_e int_len, olt_len_class_e len);
+    return int_len == IntZero || (len != LenLong && int_len == IntOne) ||
+        (len == LenOne && int_len == IntShort);
+  endfunction
 
   // Lane of a channel, exact for channels below 128
   /* verilator lint_off UNUSEDSIGNAL */

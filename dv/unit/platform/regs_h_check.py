@@ -52,7 +52,8 @@ irq = {
     "IrqEpochDrop": "OLT_IRQ_EPOCH_DROP", "IrqAcqDone": "OLT_IRQ_ACQ_DONE",
     "IrqHandoffFail": "OLT_IRQ_HANDOFF_FAIL", "IrqHist0": "OLT_IRQ_HIST0",
     "IrqHist1": "OLT_IRQ_HIST1", "IrqTimeMark": "OLT_IRQ_TIME_MARK",
-    "IrqDumpDrop": "OLT_IRQ_DUMP_DROP", "SrstTrack": "OLT_SRST_TRACK",
+    "IrqDumpDrop": "OLT_IRQ_DUMP_DROP", "IrqRefused": "OLT_IRQ_REFUSED",
+    "SrstTrack": "OLT_SRST_TRACK",
     "SrstAcq": "OLT_SRST_ACQ", "SrstDumpRing": "OLT_SRST_DUMP_RING",
     "SrstMeasRing": "OLT_SRST_MEAS_RING",
 }

@@ -41,6 +41,7 @@ module tb_track;
   olt_handoff_req_t handoff_req;
   olt_handoff_rsp_t handoff_rsp;
   logic late_start;
+  logic refused;
   logic epoch_drop;
 
   olt_ctx u_ctx (
@@ -71,6 +72,7 @@ module tb_track;
       .handoff_req_i (handoff_req),
       .handoff_rsp_o (handoff_rsp),
       .late_start_o  (late_start),
+      .refused_o     (refused),
       .epoch_drop_o  (epoch_drop)
   );
 
@@ -1071,6 +1073,134 @@ module tb_track;
       checks++;
       if (value != 32'h0) begin
         $display("ERROR: CH_LATE did not clear");
+        errors++;
+      end
+      models[11] = null;
+      model_channel[11] = -1;
+    end
+
+    $display("track: refusing short starts and a short ARM");
+    begin
+      int refused_pulses;
+      int late_pulses;
+      logic [31:0] value;
+      logic [ApbAddrWidth-1:0] base;
+
+      // Start with INT_LEN x L = 3 on channel 51
+      base = DescBase + 51 * DescStride;
+      setup_channel(11, 51, 1'b0, 3, 0, 1'b0, 3, 1, 1'b0, frame_count + 300, 0, 32'h0, 32'h0,
+                    32'sd1, 32'h1000_0000, 0, 0);
+      csr_write(base, 32'h1);
+      refused_pulses = 0;
+      late_pulses = 0;
+      repeat (200) begin
+        @(posedge clk);
+        if (refused) refused_pulses++;
+        if (late_start) late_pulses++;
+      end
+      csr_read(base, value);
+      checks++;
+      if (refused_pulses != 1 || late_pulses != 0 || value != 32'h0) begin
+        $display("ERROR: short start pulses %0d late %0d, CH_CTRL 0x%08h", refused_pulses,
+                 late_pulses, value);
+        errors++;
+      end
+      csr_read(CtxBase + 'h44, value);
+      checks++;
+      if (value != 32'h0008_0000) begin
+        $display("ERROR: CH_REFUSED word 1 reads 0x%08h", value);
+        errors++;
+      end
+      csr_write(CtxBase + 'h44, 32'h0008_0000);
+
+      // Late and short on the same channel set both bits
+      csr_write(base + 'h34, 32'(frame_count + 10));
+      csr_write(base + 'h38, 32'((frame_count + 10) >> 32));
+      csr_write(base, 32'h1);
+      repeat (200) @(posedge clk);
+      csr_read(CtxBase + 'h44, value);
+      checks++;
+      if (value != 32'h0008_0000) begin
+        $display("ERROR: CH_REFUSED word 1 reads 0x%08h after a late short start", value);
+        errors++;
+      end
+      csr_read(CtxBase + 'h24, value);
+      checks++;
+      if (value != 32'h0008_0000) begin
+        $display("ERROR: CH_LATE word 1 reads 0x%08h after a late short start", value);
+        errors++;
+      end
+      csr_write(CtxBase + 'h44, 32'h0008_0000);
+      csr_write(CtxBase + 'h24, 32'h0008_0000);
+
+      // An ARM written before the load with INT_LEN 1 and L = 2 refuses the start, unless
+      // the load came first and the ARM was refused at its write
+      base = DescBase + 52 * DescStride;
+      setup_channel(11, 52, 1'b0, 2, 0, 1'b0, 3, 2, 1'b0, frame_count + 300, 0, 32'h0, 32'h0,
+                    32'sd1, 32'h1000_0000, 0, 0);
+      csr_write(base, 32'h1);
+      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd1, 6'd0, 2'b00});
+      begin
+        logic [31:0] unused_rdata;
+        logic arm_err;
+        logic [31:0] refused_word;
+        csr_access(1'b1, base, 32'h3, unused_rdata, arm_err);
+        repeat (200) @(posedge clk);
+        csr_read(base, value);
+        csr_read(CtxBase + 'h44, refused_word);
+        checks++;
+        if (refused_word == 32'h0010_0000 ? value != 32'h0 :
+            !(refused_word == 32'h0 && arm_err && value == 32'h0000_0011)) begin
+          $display("ERROR: CH_CTRL 0x%08h, CH_REFUSED 0x%08h, ARM err %0b after a short ARM",
+                   value, refused_word, arm_err);
+          errors++;
+        end
+        $display("track: early short ARM %s",
+                 refused_word != 0 ? "refused the start" : "refused at its write");
+      end
+      csr_write(CtxBase + 'h44, 32'h0010_0000);
+      csr_write(base, 32'h0);
+      repeat (40) @(posedge clk);
+
+      // An ARM written before the load with INT_LEN 2 and L = 2 is accepted
+      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd2, 6'd0, 2'b00});
+      csr_write(base, 32'h1);
+      csr_write(base, 32'h3);
+      repeat (200) @(posedge clk);
+      csr_read(base, value);
+      checks++;
+      if (value != 32'h0000_0013) begin
+        $display("ERROR: CH_CTRL 0x%08h after an early ARM that is not short", value);
+        errors++;
+      end
+      csr_write(base, 32'h0);
+      repeat (40) @(posedge clk);
+
+      // An ARM after the load is refused at its write when short, accepted when not
+      csr_write(base, 32'h1);
+      repeat (200) @(posedge clk);
+      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd1, 6'd0, 2'b00});
+      csr_write(base, 32'h3, 1'b1);
+      csr_read(base, value);
+      checks++;
+      if (value != 32'h0000_0011) begin
+        $display("ERROR: CH_CTRL 0x%08h after a refused ARM", value);
+        errors++;
+      end
+      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd2, 6'd0, 2'b00});
+      csr_write(base, 32'h3);
+      csr_read(base, value);
+      checks++;
+      if (value != 32'h0000_0013) begin
+        $display("ERROR: CH_CTRL 0x%08h after an accepted ARM", value);
+        errors++;
+      end
+      csr_write(base, 32'h0);
+      repeat (40) @(posedge clk);
+      csr_read(CtxBase + 'h44, value);
+      checks++;
+      if (value != 32'h0) begin
+        $display("ERROR: CH_REFUSED word 1 reads 0x%08h at the end", value);
         errors++;
       end
       models[11] = null;
