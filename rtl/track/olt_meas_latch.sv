@@ -47,6 +47,8 @@ module olt_meas_latch
   logic [31:0] dropped_q;
   logic [31:0] dropped_taken_q;
   logic [NumLanes-1:0][NumSlots-1:0] valid_mask_q;
+  logic epoch_q;
+  logic drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,11 +60,18 @@ module olt_meas_latch
       dropped_q <= '0;
       dropped_taken_q <= '0;
       valid_mask_q <= '0;
+      epoch_q <= 1'b0;
+      drop_q <= 1'b0;
     end else begin
-      if (epoch_i) begin
+      // Count an epoch and a drop one cycle later, so that the soft reset, which gates the
+      // epoch, does not run through the carry chains. Epochs are at least a frame apart,
+      // so a take still copies every earlier count.
+      epoch_q <= epoch_i;
+      drop_q  <= drop_o;
+      if (epoch_q) begin
         sequence_q <= sequence_q + 32'd1;
       end
-      if (drop_o && dropped_q != '1) begin
+      if (drop_q && dropped_q != '1) begin
         dropped_q <= dropped_q + 32'd1;
       end
       if (flush_i) begin
