@@ -1,5 +1,7 @@
 // Block at the frame level
 
+#include <iterator>
+
 #include "olt_model.h"
 
 namespace olt_model {
@@ -39,6 +41,7 @@ void Block::reset() {
   epoch_sequence = 0;
   epoch_drops = 0;
   late = {};
+  refused = {};
   refused_arms = 0;
   merge_bound_violations = 0;
   dump_ring = Ring();
@@ -73,10 +76,16 @@ Block::GoResult Block::go(int c, uint64_t cycle) {
   Descriptor desc = shadow_[c];
   uint64_t start = desc.start.start_at_count ? desc.start.start_count : frame + kStartLeadMin;
 
-  // Decide the late start at the take; the register view follows at the load, within kStartLoadCycles
+  // Decide the late and short starts at the take; the register view follows at the load, within kStartLoadCycles
+  bool short_start = short_integration(desc.update.int_len, desc.start.code_len);
   if (desc.start.start_at_count && start < frame + kStartLeadMin) {
     late[c] = true;
+    refused[c] = refused[c] || short_start;
     return GoResult::kLate;
+  }
+  if (short_start) {
+    refused[c] = true;
+    return GoResult::kRefused;
   }
   if (!desc.start.start_at_count) {
     shadow_[c].start.start_count = start;
@@ -84,6 +93,8 @@ Block::GoResult Block::go(int c, uint64_t cycle) {
   }
   control_[c].emplace(frame, Control{0, desc, start});
   running_[c] = true;
+  take_frame_[c] = frame;
+  loaded_len_[c] = desc.start.code_len;
   return GoResult::kStarted;
 }
 
@@ -100,9 +111,28 @@ bool Block::stop(int c, uint64_t cycle) {
   return true;
 }
 
+// The load falls anywhere in the 200 cycles after the take, so an ARM that reaches a read stage in
+// that window may be checked either way. The model checks an ARM that reaches the take at the load
+// and any later one at its write; tests keep their ARMs out of the window.
 bool Block::arm(int c, uint64_t cycle) {
   if (!running_.at(c)) return false;
-  control_[c].emplace(control_frame(c, cycle), Control{2, shadow_[c], 0});
+  uint64_t frame = control_frame(c, cycle);
+  if (short_integration(shadow_[c].update.int_len, loaded_len_[c])) {
+    if (frame > take_frame_[c]) {
+      ++refused_arms;
+      return false;
+    }
+
+    // Refuse the start at its load, dropping it and the arms queued behind it
+    auto& queue = control_[c];
+    for (auto it = queue.lower_bound(take_frame_[c]); it != queue.end();) {
+      it = (it->second.kind == 0 || it->second.kind == 2) ? queue.erase(it) : std::next(it);
+    }
+    running_[c] = false;
+    refused[c] = true;
+    return true;
+  }
+  control_[c].emplace(frame, Control{2, shadow_[c], 0});
   return true;
 }
 
@@ -197,7 +227,7 @@ bool Block::apb_write(uint64_t cycle, uint32_t addr, uint32_t data) {
     if (!go_bit) {
       stop(c, cycle);
     } else if (arm_bit) {
-      arm(c, cycle);
+      return arm(c, cycle);
     }
     return true;
   }

@@ -36,6 +36,10 @@ constexpr int kDescriptorClearCycles = 48;
 // reads S, and a refused late start reads idle with CH_LATE set, by then.
 constexpr int kStartLoadCycles = 200;
 
+// A start or ARM whose INT_LEN x L is below this many chips is refused
+constexpr int kMinIntegrationChips = 4;
+bool short_integration(int int_len, int code_len);
+
 // ARM stays set until the loop engine has taken the dump that ends the committed integration,
 // which is at most this many cycles after that sample's read stage (96 queued dumps at 8 cycles)
 constexpr int kArmClearCycles = 800;
@@ -941,7 +945,7 @@ class Block {
   // Descriptor shadow and channel control
   void set_descriptor(int c, const Descriptor& desc) { shadow_.at(c) = desc; }
   const Descriptor& descriptor(int c) const { return shadow_.at(c); }
-  enum class GoResult { kStarted, kLate, kIgnored };
+  enum class GoResult { kStarted, kLate, kRefused, kIgnored };
   GoResult go(int c, uint64_t cycle);
   bool stop(int c, uint64_t cycle);
   bool arm(int c, uint64_t cycle);
@@ -988,6 +992,7 @@ class Block {
   uint32_t epoch_sequence = 0;
   uint32_t epoch_drops = 0;
   std::array<bool, kNumChannels> late{};
+  std::array<bool, kNumChannels> refused{};  // CH_REFUSED
   uint64_t refused_arms = 0;
   uint64_t merge_bound_violations = 0;  // merges later than 1,200 cycles after the dump
 
@@ -1011,6 +1016,8 @@ class Block {
   LoopEngine loop_;
   std::array<Descriptor, kNumChannels> shadow_{};
   std::array<bool, kNumChannels> running_{};
+  std::array<uint64_t, kNumChannels> take_frame_{};
+  std::array<int, kNumChannels> loaded_len_{};
   std::array<std::multimap<uint64_t, Control>, kNumChannels> control_{};
   std::map<std::pair<int, uint64_t>, uint64_t> merge_frames_;
   std::array<std::map<uint64_t, uint64_t>, kNumChannels> merge_to_dump_{};

@@ -198,6 +198,11 @@ bool Harness::go_recorded(int c, uint64_t done) {
 
   // Let the read stage take the go before anything reads the channel's state
   while (env.cycle() < read_stage(frame, slot) + 2) env.tick();
+  bool short_start = short_integration(shadow[c].update.int_len, shadow[c].start.code_len);
+  if (short_start) {
+    log.info("channel %d: INT_LEN %d x L %d is short, start refused", c, shadow[c].update.int_len,
+             shadow[c].start.code_len);
+  }
   if (shadow[c].start.start_at_count) {
     control.start_sample = shadow[c].start.start_count;
     if (control.start_sample < frame + kStartLeadMin) {
@@ -205,6 +210,9 @@ bool Harness::go_recorded(int c, uint64_t done) {
                (unsigned long long)control.start_sample, (unsigned long long)frame);
       return false;
     }
+    if (short_start) return false;
+  } else if (short_start) {
+    return false;
   } else {
     control.start_sample = frame + kStartLeadMin;
     // START_COUNT holds S once the start has loaded, within the load bound of the take

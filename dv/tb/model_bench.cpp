@@ -23,6 +23,8 @@ void ModelBench::reset() {
   for (auto& words : desc_) words.fill(0);
   ch_ctrl_.fill(0);
   ch_late_.fill(0);
+  ch_refused_.fill(0);
+  loaded_len_.fill(0);
   for (auto& queue : control_) queue.clear();
   for (auto& queue : updates_) queue.clear();
   latency_max_ = 0;
@@ -69,7 +71,7 @@ void ModelBench::apb_access(const Pins& pins, uint32_t* rdata, bool* error, bool
   if (addr == regmap::kId) { if (check) *error = true; else *rdata = regmap::kIdValue; return; }
   if (addr == regmap::kCtrl) { if (write) enable_ = data & 1; else *rdata = enable_; return; }
   if (addr == regmap::kIrqStatus) { if (write) irq_status_ &= ~data; else *rdata = irq_status_; return; }
-  if (addr == regmap::kIrqEnable) { if (write) irq_enable_ = data & regmap::kIrqAll; else *rdata = irq_enable_; return; }
+  if (addr == regmap::kIrqEnable) { if (write) irq_enable_ = data & (regmap::kIrqAll | regmap::kIrqRefused); else *rdata = irq_enable_; return; }
   if (addr == regmap::kEpochStartLo) { if (write) epoch_start_ = (epoch_start_ & ~0xFFFFFFFFull) | data; else *rdata = uint32_t(epoch_start_); return; }
   if (addr == regmap::kEpochStartHi) { if (write) epoch_start_ = (epoch_start_ & 0xFFFFFFFFull) | uint64_t(data) << 32; else *rdata = uint32_t(epoch_start_ >> 32); return; }
   if (addr == regmap::kEpochPeriod) { if (write) epoch_period_ = data; else *rdata = epoch_period_; return; }
@@ -106,6 +108,11 @@ void ModelBench::apb_access(const Pins& pins, uint32_t* rdata, bool* error, bool
     if (write) ch_late_[word] &= ~data; else if (!check) *rdata = ch_late_[word];
     return;
   }
+  if (addr >= regmap::kChRefused && addr < regmap::kChRefused + 12) {
+    int word = (addr - regmap::kChRefused) / 4;
+    if (write) ch_refused_[word] &= ~data; else if (!check) *rdata = ch_refused_[word];
+    return;
+  }
   if (addr >= regmap::kChActive && addr < regmap::kChActive + 12) {
     if (check) { *error = true; return; }
     int word = (addr - regmap::kChActive) / 4;
@@ -126,9 +133,18 @@ void ModelBench::apb_access(const Pins& pins, uint32_t* rdata, bool* error, bool
     int c = (addr - regmap::kDescBase) / regmap::kDescStride;
     uint32_t offset = (addr - regmap::kDescBase) % regmap::kDescStride;
     if (offset == 0) {
-      if (!check) { *rdata = ch_ctrl_[c]; return; }
+      if (!check) {
+        uint32_t state = !(ch_ctrl_[c] & 1) ? 0 : channels_[c].state() == ChannelState::kActive ? 2 : 1;
+        *rdata = ch_ctrl_[c] | state << 4;
+        return;
+      }
       bool active = ch_ctrl_[c] & 1;
       if ((data & 2) && !active) { *error = true; return; }
+
+      // A loaded channel refuses an ARM whose INT_LEN is short for its running L
+      int arm_len = (desc_[c][0x48 / 4] >> 8) & 0x1F;
+      bool loaded = channels_[c].state() != ChannelState::kIdle;
+      if ((data & 3) == 3 && active && loaded && short_integration(arm_len, loaded_len_[c])) { *error = true; return; }
       if (!apply) return;
       if ((data & 1) && !active) { ch_ctrl_[c] |= 1; control_[c].push_back({cycle_ + kCtrlLatency, 0}); }
       else if (!(data & 1) && active) { ch_ctrl_[c] = 0; control_[c].push_back({cycle_ + kCtrlLatency, 1}); }
@@ -237,12 +253,23 @@ void ModelBench::process_slot(uint64_t cycle) {
       Descriptor desc = Descriptor::from_words(desc_[c]);
       if (control.kind == 0) {
         uint64_t start = desc.start.start_at_count ? desc.start.start_count : count + kStartLeadMin;
-        if (desc.start.start_at_count && start < count + kStartLeadMin) {
-          ch_ctrl_[c] = 0;
+        bool late = desc.start.start_at_count && start < count + kStartLeadMin;
+        bool short_start = short_integration(desc.update.int_len, desc.start.code_len);
+        if (late) {
           ch_late_[c / 32] |= 1u << (c % 32);
           irq_status_ |= regmap::kIrqLateStart;
+        }
+        // A pending ARM read this same update group, which refuses writes while armed
+        if (short_start) {
+          ch_refused_[c / 32] |= 1u << (c % 32);
+          irq_status_ |= regmap::kIrqRefused;
+        }
+        if (late || short_start) {
+          ch_ctrl_[c] = 0;
+          while (!control_[c].empty() && control_[c].front().kind == 2) control_[c].pop_front();
           continue;
         }
+        loaded_len_[c] = desc.start.code_len;
         if (!desc.start.start_at_count) {
           desc_[c][0x34 / 4] = uint32_t(start);
           desc_[c][0x38 / 4] = uint32_t(start >> 32);

@@ -60,6 +60,8 @@ class ModelBench : public Bench {
   std::array<std::array<uint32_t, 32>, olt_model::kNumChannels> desc_{};
   std::array<uint32_t, olt_model::kNumChannels> ch_ctrl_{};
   std::array<uint32_t, 3> ch_late_{};
+  std::array<uint32_t, 3> ch_refused_{};
+  std::array<int, olt_model::kNumChannels> loaded_len_{};
   std::array<std::deque<Control>, olt_model::kNumChannels> control_;
   uint32_t latency_max_ = 0;
   int access_ = 0;

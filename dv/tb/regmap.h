@@ -46,6 +46,7 @@ constexpr uint32_t kChActive = 0x600;
 constexpr uint32_t kChPool = 0x610;
 constexpr uint32_t kChLate = 0x620;
 constexpr uint32_t kLatencyMax = 0x630;
+constexpr uint32_t kChRefused = 0x640;
 constexpr uint32_t kLoopDropCount = 0x700;
 
 // Descriptors
@@ -72,6 +73,7 @@ constexpr uint32_t kIrqDumpError = 1u << 4;
 constexpr uint32_t kIrqMeasError = 1u << 5;
 constexpr uint32_t kIrqEpochDrop = 1u << 6;
 constexpr uint32_t kIrqDumpDrop = 1u << 12;
+constexpr uint32_t kIrqRefused = 1u << 13;
 constexpr uint32_t kIrqAll = 0x1FFF;
 
 // Offsets typed in from the register map must agree with the C header

@@ -227,6 +227,8 @@ void test_top_meas_hold(Harness& harness, const RunOptions& options) {
   if (harness.dump_matches < 2 * 18) harness.log.error("only %llu dump records matched", (unsigned long long)harness.dump_matches);
 }
 
+void register_refusal_tests(std::vector<TestCase>& tests);
+
 void register_track_tests(std::vector<TestCase>& tests) {
   tests.push_back({"top_track", 4000000, test_top_track,
                    "one channel end to end, dumps and measurements against the model"});
@@ -235,4 +237,5 @@ void register_track_tests(std::vector<TestCase>& tests) {
                    "measurement record in memory within 4,800 cycles of the epoch"});
   tests.push_back({"top_meas_hold", 11000000, test_top_meas_hold,
                    "epochs at 100 Hz with the latch held by a stalled memory, dropped epoch counted"});
+  register_refusal_tests(tests);
 }
