@@ -93,7 +93,7 @@ $(COV_BIN): $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS) dv/tb/tb_top.sv $(
 sim_coverage: $(COV_BIN)
 
 # Short top-level tests of the tracking engine, the catching test of its mutants
-TRACK_TESTS := top_go96 top_arm96 top_stop_go top_epoch_idle corner_arm_boundary top_memcode_start top_track
+TRACK_TESTS := top_go96 top_arm96 top_stop_go top_epoch_idle corner_arm_boundary top_memcode_start top_memcode_rewind top_track
 .PHONY: track_test track_test_build
 track_test_build: $(SIM_BIN)
 

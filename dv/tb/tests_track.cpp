@@ -228,6 +228,7 @@ void test_top_meas_hold(Harness& harness, const RunOptions& options) {
 }
 
 void register_refusal_tests(std::vector<TestCase>& tests);
+void register_memcode_tests(std::vector<TestCase>& tests);
 
 void register_track_tests(std::vector<TestCase>& tests) {
   tests.push_back({"top_track", 4000000, test_top_track,
@@ -238,4 +239,5 @@ void register_track_tests(std::vector<TestCase>& tests) {
   tests.push_back({"top_meas_hold", 11000000, test_top_meas_hold,
                    "epochs at 100 Hz with the latch held by a stalled memory, dropped epoch counted"});
   register_refusal_tests(tests);
+  register_memcode_tests(tests);
 }

@@ -1,0 +1,122 @@
+// Memory-code starts around word boundaries
+
+#include <cstdio>
+
+#include "regmap.h"
+#include "tests.h"
+
+using namespace regmap;
+using olt_model::Descriptor;
+using olt_model::SatelliteConfig;
+
+namespace {
+
+constexpr uint32_t kRewindRate = 0x33333333u;  // 0.2 chip per sample
+
+struct RewindCase {
+  int code_len;
+  int start_chip;
+  int sec_len;
+};
+
+// The 21 chips before each start chip cross a 32-chip word, most of them into the previous code period
+const RewindCase kFirstRound[] = {
+    {1023, 0, 0},  {1023, 1, 0},   {1023, 5, 0},   {1023, 20, 0},  {1023, 21, 0},  {1023, 32, 0},
+    {1023, 37, 0}, {1023, 52, 0},  {1023, 64, 0},  {1023, 84, 0},  {1023, 96, 0},  {1023, 1022, 0},
+    {40, 3, 0},    {40, 20, 0},    {40, 33, 0},    {100, 10, 0},   {100, 96, 0},   {64, 0, 0},
+    {64, 17, 0},   {10, 4, 0},     {4, 1, 0},      {1023, 7, 5},   {1023, 40, 5},  {33, 12, 0},
+};
+const RewindCase kSecondRound[] = {
+    {1023, 2, 0},  {1023, 19, 0},  {1023, 31, 0},  {1023, 33, 0},  {1023, 53, 0},  {1023, 60, 0},
+    {1023, 65, 0}, {1023, 85, 0},  {1023, 100, 0}, {1023, 992, 0}, {1023, 1000, 0}, {1023, 11, 0},
+    {40, 0, 0},    {40, 8, 0},     {40, 39, 0},    {100, 99, 0},   {100, 0, 0},    {64, 32, 0},
+    {64, 52, 0},   {10, 9, 0},     {4, 3, 0},      {1023, 0, 5},   {1023, 20, 5},  {33, 32, 0},
+};
+constexpr int kCases = 24;
+
+// Write a secondary code into its slot through the APB window and into the model
+void load_secondary(Harness& harness, int slot, const std::vector<uint8_t>& bits) {
+  harness.code_memory.load_secondary(slot, bits);
+  for (size_t word = 0; word * 32 < bits.size(); word++) {
+    uint32_t value = 0;
+    for (size_t bit = 0; bit < 32 && word * 32 + bit < bits.size(); bit++) value |= uint32_t(bits[word * 32 + bit] & 1) << bit;
+    uint32_t index = olt_model::kSecondaryBase + olt_model::kSecondarySlotWords * slot + word;
+    harness.apb.write(kCodeRam + 4 * index, value);
+  }
+}
+
+void start_round(Harness& harness, int sat, const RewindCase* cases, int slot, uint64_t start, std::mt19937_64& rng) {
+  for (int c = 0; c < kCases; c++) {
+    const RewindCase& item = cases[c];
+    Descriptor desc = harness.generator.descriptor_for(sat, start, slot);
+    desc.start.code_len = uint16_t(item.code_len);
+    desc.start.start_chip = uint16_t(item.start_chip);
+    desc.start.start_frac = uint32_t(rng());
+    desc.start.start_epoch = 0;
+    desc.start.sec_len = uint16_t(item.sec_len);
+    desc.start.sec_slot = 2;
+    desc.start.start_sec = 0;
+    desc.update.code_rate = kRewindRate;
+    desc.update.int_len = 1;
+    desc.update.spacing = uint8_t(1 + (7 * c) % 40);
+    desc.update.carr_mode = true;
+    desc.update.code_mode = true;
+    desc.update.loop = default_loop_config();
+    harness.write_descriptor(c, desc);
+    expect_true(harness, harness.go(c), "go refused");
+  }
+}
+
+void test_memcode_rewind(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  SatelliteConfig sat;
+  sat.id = 31;
+  sat.band = 1;
+  sat.kind = olt_model::CodeKind::kMemory;
+  sat.code_len = 1023;
+  sat.chip_rate = 1.023e6;
+  sat.memory_seed = 31 + options.seed;
+  sat.cn0_dbhz = 50.0;
+  int index = harness.generator.add_satellite(sat);
+  harness.load_memory_code(10, harness.generator.primary_code(index));
+  harness.load_memory_code(11, olt_model::SignalGenerator::memory_code(77 + options.seed, 1023));
+  load_secondary(harness, 2, {1, 0, 0, 1, 1});
+  harness.enable_time_base();
+
+  // Two rounds on the same channels, the second after a stop so that the lanes hold old words
+  const RewindCase* rounds[2] = {kFirstRound, kSecondRound};
+  uint64_t second_start = 0;
+  for (int round = 0; round < 2; round++) {
+    uint64_t start = harness.current_frame() + 400;
+    if (round == 1) second_start = start;
+    harness.log.info("round %d: %d memory-code starts at sample %llu", round, kCases, (unsigned long long)start);
+    start_round(harness, index, rounds[round], 10 + round, start, rng);
+    harness.run_frames(start - harness.current_frame() + 6000);
+    if (round == 0) {
+      // Updates of the last dumps before the stop may meet an idle channel
+      uint64_t stop_frame = harness.current_frame();
+      harness.no_merge_lo = stop_frame - 120;
+      harness.no_merge_hi = stop_frame + 20;
+      for (int c = 0; c < kCases; c++) harness.stop(c);
+      harness.run_frames(200);
+    }
+  }
+  harness.settle_and_check();
+
+  // Every channel dumped in both rounds
+  for (int c = 0; c < kCases; c++) {
+    int first = 0;
+    int second = 0;
+    for (const olt_model::DumpRecord& record : harness.matched_dumps[c]) (record.count < second_start ? first : second)++;
+    if (first == 0 || second == 0) harness.log.error("channel %d: %d and %d dumps matched in the two rounds", c, first, second);
+  }
+  std::printf("memory-code rewind starts: %llu dump records matched\n", (unsigned long long)harness.dump_matches);
+}
+
+}  // namespace
+
+void register_memcode_tests(std::vector<TestCase>& tests) {
+  tests.push_back({"top_memcode_rewind", 800000, test_memcode_rewind,
+                   "memory-code starts whose 21-chip rewind crosses a code word or the code period"});
+}
