@@ -11,7 +11,10 @@ using olt_model::SatelliteConfig;
 
 namespace {
 
-constexpr uint32_t kRewindRate = 0x33333333u;  // 0.2 chip per sample
+// Spacing 40 at MaxCodeRate puts the outer taps 20.8 chips from the prompt, so with a start fraction
+// below 0.8 chip the very late tap reads the first chip of the 21-chip rewind
+constexpr uint32_t kRewindRate = olt_model::kMaxCodeRate;
+constexpr int kRewindSpacing = 40;
 
 struct RewindCase {
   int code_len;
@@ -19,20 +22,28 @@ struct RewindCase {
   int sec_len;
 };
 
-// The 21 chips before each start chip cross a 32-chip word, most of them into the previous code period
-const RewindCase kFirstRound[] = {
-    {1023, 0, 0},  {1023, 1, 0},   {1023, 5, 0},   {1023, 20, 0},  {1023, 21, 0},  {1023, 32, 0},
-    {1023, 37, 0}, {1023, 52, 0},  {1023, 64, 0},  {1023, 84, 0},  {1023, 96, 0},  {1023, 1022, 0},
-    {40, 3, 0},    {40, 20, 0},    {40, 33, 0},    {100, 10, 0},   {100, 96, 0},   {64, 0, 0},
-    {64, 17, 0},   {10, 4, 0},     {4, 1, 0},      {1023, 7, 5},   {1023, 40, 5},  {33, 12, 0},
+// Rewinds that cross a 32-chip word, most of them into the previous code period. The first chip
+// of the rewind and the next one sit in different words for L 40 at 12, L 100 at 16, L 64 at 20,
+// L 33 at 19 and L 1023 at 20.
+const std::vector<RewindCase> kFirstRound = {
+    {1023, 0, 0},  {1023, 1, 0},  {1023, 5, 0},  {1023, 20, 0},  {1023, 21, 0}, {1023, 32, 0},
+    {1023, 37, 0}, {1023, 52, 0}, {1023, 64, 0}, {1023, 84, 0},  {1023, 96, 0}, {1023, 1022, 0},
+    {40, 3, 0},    {40, 12, 0},   {40, 33, 0},   {100, 16, 0},   {100, 96, 0},  {64, 0, 0},
+    {64, 20, 0},   {10, 4, 0},    {4, 1, 0},     {1023, 7, 5},   {1023, 20, 5}, {33, 19, 0},
 };
-const RewindCase kSecondRound[] = {
-    {1023, 2, 0},  {1023, 19, 0},  {1023, 31, 0},  {1023, 33, 0},  {1023, 53, 0},  {1023, 60, 0},
-    {1023, 65, 0}, {1023, 85, 0},  {1023, 100, 0}, {1023, 992, 0}, {1023, 1000, 0}, {1023, 11, 0},
-    {40, 0, 0},    {40, 8, 0},     {40, 39, 0},    {100, 99, 0},   {100, 0, 0},    {64, 32, 0},
-    {64, 52, 0},   {10, 9, 0},     {4, 3, 0},      {1023, 0, 5},   {1023, 20, 5},  {33, 32, 0},
+const std::vector<RewindCase> kSecondRound = {
+    {1023, 2, 0},  {1023, 19, 0}, {1023, 31, 0}, {1023, 33, 0},  {1023, 53, 0},  {1023, 60, 0},
+    {1023, 65, 0}, {1023, 85, 0}, {1023, 100, 0}, {1023, 992, 0}, {1023, 1000, 0}, {1023, 11, 0},
+    {40, 0, 0},    {40, 8, 0},    {40, 39, 0},   {100, 99, 0},   {100, 0, 0},    {64, 32, 0},
+    {64, 52, 0},   {10, 9, 0},    {4, 3, 0},     {1023, 0, 5},   {1023, 40, 5},  {33, 12, 0},
 };
-constexpr int kCases = 24;
+
+// Every start chip of L 1023 whose rewind starts on the last chip of a word
+std::vector<RewindCase> word_edge_round() {
+  std::vector<RewindCase> cases;
+  for (int chip = 20; chip < 1023; chip += 32) cases.push_back({1023, chip, 0});
+  return cases;
+}
 
 // Write a secondary code into its slot through the APB window and into the model
 void load_secondary(Harness& harness, int slot, const std::vector<uint8_t>& bits) {
@@ -45,20 +56,21 @@ void load_secondary(Harness& harness, int slot, const std::vector<uint8_t>& bits
   }
 }
 
-void start_round(Harness& harness, int sat, const RewindCase* cases, int slot, uint64_t start, std::mt19937_64& rng) {
-  for (int c = 0; c < kCases; c++) {
+void start_round(Harness& harness, int sat, const std::vector<RewindCase>& cases, int slot, uint64_t start,
+                 std::mt19937_64& rng) {
+  for (int c = 0; c < int(cases.size()); c++) {
     const RewindCase& item = cases[c];
     Descriptor desc = harness.generator.descriptor_for(sat, start, slot);
     desc.start.code_len = uint16_t(item.code_len);
     desc.start.start_chip = uint16_t(item.start_chip);
-    desc.start.start_frac = uint32_t(rng());
+    desc.start.start_frac = uint32_t(rng() >> 34);
     desc.start.start_epoch = 0;
     desc.start.sec_len = uint16_t(item.sec_len);
     desc.start.sec_slot = 2;
     desc.start.start_sec = 0;
     desc.update.code_rate = kRewindRate;
     desc.update.int_len = 1;
-    desc.update.spacing = uint8_t(1 + (7 * c) % 40);
+    desc.update.spacing = kRewindSpacing;
     desc.update.carr_mode = true;
     desc.update.code_mode = true;
     desc.update.loop = default_loop_config();
@@ -84,32 +96,40 @@ void test_memcode_rewind(Harness& harness, const RunOptions& options) {
   load_secondary(harness, 2, {1, 0, 0, 1, 1});
   harness.enable_time_base();
 
-  // Two rounds on the same channels, the second after a stop so that the lanes hold old words
-  const RewindCase* rounds[2] = {kFirstRound, kSecondRound};
-  uint64_t second_start = 0;
-  for (int round = 0; round < 2; round++) {
-    uint64_t start = harness.current_frame() + 400;
-    if (round == 1) second_start = start;
-    harness.log.info("round %d: %d memory-code starts at sample %llu", round, kCases, (unsigned long long)start);
-    start_round(harness, index, rounds[round], 10 + round, start, rng);
-    harness.run_frames(start - harness.current_frame() + 6000);
-    if (round == 0) {
-      // Updates of the last dumps before the stop may meet an idle channel
-      uint64_t stop_frame = harness.current_frame();
-      harness.no_merge_lo = stop_frame - 120;
-      harness.no_merge_hi = stop_frame + 20;
-      for (int c = 0; c < kCases; c++) harness.stop(c);
-      harness.run_frames(200);
-    }
+  // Three rounds on the same channels, each after a stop so that the lanes hold old words. The third
+  // reuses the first round's slot with new contents.
+  const std::vector<RewindCase> rounds[3] = {kFirstRound, kSecondRound, word_edge_round()};
+  std::vector<uint64_t> round_start;
+  for (int round = 0; round < 3; round++) {
+    if (round == 2) harness.load_memory_code(10, olt_model::SignalGenerator::memory_code(91 + options.seed, 1023));
+    // Writing 32 descriptors takes about 500 frames
+    uint64_t start = harness.current_frame() + 900;
+    round_start.push_back(start);
+    int slot = round == 1 ? 11 : 10;
+    harness.log.info("round %d: %zu memory-code starts in slot %d at sample %llu", round, rounds[round].size(), slot,
+                     (unsigned long long)start);
+    start_round(harness, index, rounds[round], slot, start, rng);
+    harness.run_frames(start - harness.current_frame() + 4500);
+
+    // Updates of the last dumps before the stop may meet an idle channel
+    uint64_t stop_frame = harness.current_frame();
+    harness.no_merge_lo = stop_frame - 120;
+    harness.no_merge_hi = stop_frame + 20;
+    for (int c = 0; c < int(rounds[round].size()); c++) harness.stop(c);
+    harness.run_frames(200);
   }
   harness.settle_and_check();
 
-  // Every channel dumped in both rounds
-  for (int c = 0; c < kCases; c++) {
-    int first = 0;
-    int second = 0;
-    for (const olt_model::DumpRecord& record : harness.matched_dumps[c]) (record.count < second_start ? first : second)++;
-    if (first == 0 || second == 0) harness.log.error("channel %d: %d and %d dumps matched in the two rounds", c, first, second);
+  // Every channel dumped in every round it took part in
+  for (int round = 0; round < 3; round++) {
+    uint64_t end = round < 2 ? round_start[round + 1] : ~0ull;
+    for (int c = 0; c < int(rounds[round].size()); c++) {
+      int number = 0;
+      for (const olt_model::DumpRecord& record : harness.matched_dumps[c]) {
+        if (record.count >= round_start[round] && record.count < end) number++;
+      }
+      if (number == 0) harness.log.error("round %d channel %d: no dump matched", round, c);
+    }
   }
   std::printf("memory-code rewind starts: %llu dump records matched\n", (unsigned long long)harness.dump_matches);
 }
@@ -117,6 +137,6 @@ void test_memcode_rewind(Harness& harness, const RunOptions& options) {
 }  // namespace
 
 void register_memcode_tests(std::vector<TestCase>& tests) {
-  tests.push_back({"top_memcode_rewind", 800000, test_memcode_rewind,
+  tests.push_back({"top_memcode_rewind", 1000000, test_memcode_rewind,
                    "memory-code starts whose 21-chip rewind crosses a code word or the code period"});
 }

@@ -158,6 +158,49 @@ void test_reset_soft_track(Harness& harness, const RunOptions& options) {
   if (harness.dump_matches < matched + 3) harness.log.error("too few dumps matched after the soft reset");
 }
 
+// Place the tracking soft reset so that slots 0 to last_kept end an integration at or before W - 5 and
+// the later slots of the same frame at W - 4 or after
+void test_reset_soft_track_edge(Harness& harness, const RunOptions& options) {
+  bring_up(harness);
+  harness.enable_time_base();
+  uint64_t start = harness.current_frame() + 600;
+  start_aligned(harness, 12, start, 1);
+  uint32_t rate = harness.generator.code_rate_word(0);
+  uint64_t dump = predict_dumps(start, 1000, 0x8000'0000u, rate, 1023, 0, 1, 1).front();
+  int last_kept = int(options.seed * 5 % 11);
+  uint64_t target = harness.read_stage(dump, 0) + olt_model::kSoftResetKeep + last_kept;
+  harness.log.info("dump in frame %llu, soft reset to complete in cycle %llu, slots 0 to %d keep their dump",
+                   (unsigned long long)dump, (unsigned long long)target, last_kept);
+
+  // Time the write with a global register access, with ring draining held off
+  harness.drain_paused = true;
+  ApbResult calibration = harness.apb.transfer(true, kIrqEnable, kIrqAll);
+  uint64_t access = calibration.done_cycle - calibration.setup_cycle;
+  while (harness.env.cycle() < target - access) harness.env.run(1);
+  harness.apb.start(true, kSoftReset, kSrstTrack);
+  while (harness.apb.busy()) harness.env.tick();
+  uint64_t reset_cycle = harness.apb.result().done_cycle;
+  if (reset_cycle != target) {
+    harness.log.error("soft reset completed in cycle %llu, wanted %llu", (unsigned long long)reset_cycle,
+                      (unsigned long long)target);
+  }
+  harness.drain_paused = false;
+
+  // The model stops every slot whose read stage is at or after W - 4
+  harness.stop_model_channels(reset_cycle);
+  harness.no_merge_lo = dump - 1;
+  harness.no_merge_hi = dump;
+  harness.run_frames(400);
+  harness.settle_and_check();
+  for (int c = 0; c < 12; c++) {
+    size_t want = c <= last_kept ? 1 : 0;
+    char what[64];
+    std::snprintf(what, sizeof what, "channel %d dump records around the soft reset", c);
+    expect_eq(harness, harness.matched_dumps[c].size() + harness.received_dumps[c].size(), want, what);
+  }
+  if (harness.discarded != 0) harness.log.error("%llu dumps discarded", (unsigned long long)harness.discarded);
+}
+
 void test_reset_soft_ring(Harness& harness, const RunOptions& options) {
   bring_up(harness);
   harness.enable_time_base();
@@ -217,6 +260,8 @@ void register_reset_tests(std::vector<TestCase>& tests) {
   tests.push_back({"reset_hard", 6000000, test_reset_hard, "hard reset under traffic, access in the first cycle after"});
   tests.push_back({"reset_soft_track", 6000000, test_reset_soft_track,
                    "tracking soft reset under traffic, descriptor access right after, restart"});
+  tests.push_back({"reset_soft_track_edge", 400000, test_reset_soft_track_edge,
+                   "tracking soft reset between two slots' dumps of one frame, W - 5 kept and W - 4 dropped"});
   tests.push_back({"reset_soft_ring", 6000000, test_reset_soft_ring,
                    "dump ring soft reset with bursts in flight, access right after"});
   tests.push_back({"reset_soft_acq", 6000000, test_reset_soft_acq,
