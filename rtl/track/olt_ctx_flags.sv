@@ -331,6 +331,8 @@ module olt_ctx_flags
     `OLT_ASSERT(take_go_stopped_a, !take_go_i[l] || !stopping_q[l][slot_i], clk_i, rst_ni)
   end
 
+  // An early ARM is checked by its load, so its record never outlives the load
+  `OLT_ASSERT_NEVER(early_arm_loaded_a, (arm_early_q & loaded_o) != '0, clk_i, rst_ni)
   `OLT_ASSERT_KNOWN(events_busy_known_a, events_busy_o, clk_i, rst_ni)
 
 endmodule
