@@ -20,9 +20,12 @@ Missed targets and sizes
        seen in that run: ``olt_ctx`` -118.0 ps (``paddr_i`` through the
        register file's combinational request into the fetch staging
        register), ``olt_acqbuf`` -138.2 ps and ``olt_peak`` -91.2 ps. Every
-       other unit met with at least +140.9 ps. The ``olt_ctx`` path has had
-       no attempt yet. The capture buffer and peak paths were then pipelined
-       (two attempts each) and ``olt_acq`` alone, synthesized with the
+       other unit met with at least +140.9 ps. The tracking register port
+       now registers the decoded descriptor access in its first cycle, and
+       ``olt_ctx`` alone (``make synth SYN_TOP=olt_ctx
+       SYN_FILELIST=rtl/olt_ctx.f``) meets 480 MHz with +87.0 ps, worst
+       path inside the hand-off choice. The capture buffer and peak paths
+       were then pipelined (two attempts each) and ``olt_acq`` alone, synthesized with the
        earlier flow script, ends at -252.2 ps on 18 endpoints: 12 inside
        ``olt_acq_mul`` (a 32-bit partial add and select in one cycle) and the
        two 32-bit rate adds of the hand-off (``carr_rate_q`` -128 ps,
