@@ -57,9 +57,9 @@ Features not built or not reachable
    * - Item
      - Reason
    * - Mutants without a kill
-     - Of the nine tracking rows, five are killed by ``track_test``, row 26
+     - Of the nine tracking rows, six are killed by ``track_test``, row 26
        is waived (it changes only an unused lint helper and cannot be read by
-       slang or eqy), and rows 30, 31 and 32 survive without a test or a
+       slang or eqy), and rows 31 and 32 survive without a test or a
        proof (``dv/mutants/known.csv``). Rows 5, 11 and 13 are proved
        equivalent by eqy, which is not part of CI.
    * - Code SRAM APB stall

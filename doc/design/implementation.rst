@@ -463,18 +463,20 @@ whose text moved to another line were renumbered to that line.
    * - ``track``
      - 23 to 26, 28 to 32
      - ``track_test``
-     - 5
+     - 6
      - 0
      - 1 (row 26)
-     - 3 (rows 30 to 32)
+     - 2 (rows 31 and 32)
 
-``track_test`` runs seven short top-level tests of the tracking engine
+``track_test`` runs eight short top-level tests of the tracking engine
 against the model (``TRACK_TESTS`` in ``dv/dv.mk``), so each tracking mutant
 rebuilds the whole harness. Row 23 survived its first run and is killed since
-``corner_arm_boundary`` joined the list. Row 26 generates an unused lint
-helper, which slang and therefore eqy reject, and is waived. Rows 30 to 32
-survive without a test or a proof and are listed in ``dv/mutants/known.csv``
-and ``doc/known_issues.rst``.
+``corner_arm_boundary`` joined the list. Row 30 is killed since
+``top_memcode_rewind`` joined it: the fault changes the very late tap of a
+memory-code start whose first rewound chip is the last chip of a code word.
+Row 26 generates an unused lint helper, which slang and therefore eqy reject,
+and is waived. Rows 31 and 32 survive without a test or a proof and are
+listed in ``dv/mutants/known.csv`` and ``doc/known_issues.rst``.
 
 Rows 5, 11 and 13 survive their tests because the fault cannot change an
 output. Rows 5 and 13 add a loop pass whose only write falls outside its
