@@ -372,6 +372,25 @@ the model, so a pass includes that comparison.
      - CI
      - Pass, seed 1. Each batch of 96 merges has a worst latency of 69
        frames, equal to ``LATENCY_MAX``.
+   * - ``top_short_refused``
+     - Starts with ``INT_LEN x L`` below 4 (L 3 and ``INT_LEN`` 1, late and
+       short, L 1 and ``INT_LEN`` 3) refused at the load in each word of
+       ``CH_REFUSED``, W1C clearing, and a valid restart
+     - CI
+     - Pass, seed 1. Each refusal reads idle with its ``CH_REFUSED`` bit
+       and ``REFUSED`` set 214 cycles after the take, and the late one also
+       sets ``CH_LATE`` and ``LATE_START``.
+   * - ``top_short_boundary``
+     - Four-chip integrations (L 4 with ``INT_LEN`` 1, L 1 with 4, L 2 with
+       2) start and dump against the model
+     - CI
+     - Pass, seeds 1 and 2, 22 to 23 dumps per channel
+   * - ``top_short_arm``
+     - ``ARM`` to ``INT_LEN`` 1 on a running L 2 channel refused while it
+       dumps on with ``INT_LEN`` 2, a later ``ARM`` to 3 taken, and an
+       ``ARM`` written before the load that refuses the start
+     - CI
+     - Pass, seeds 1 and 2
    * - ``corner_epoch_dump``
      - A code rollover, a dump and an epoch on one sample
      - CI
@@ -420,6 +439,12 @@ the model, so a pass includes that comparison.
      - 96 memory-code channels entering a new code word in one frame
      - CI
      - Pass, seed 1
+   * - ``top_memcode_rewind``
+     - 80 memory-code starts in three rounds whose 21-chip rewind crosses a
+       code word or the code period, with the very late tap reaching the
+       first rewound chip, and a round on rewritten code words
+     - CI
+     - Pass, seeds 1 and 2. Kills mutant row 30.
    * - ``top_int_change``
      - ``INT_LEN`` from 1 to 20 without loading rates, on a 1,023-chip
        memory code at 10.23 Mcps (0.1 ms code periods): 20 dumps at
@@ -457,6 +482,12 @@ the model, so a pass includes that comparison.
        it, descriptors kept, restart
      - CI
      - Pass, seed 1
+   * - ``reset_soft_track_edge``
+     - Tracking soft reset that completes between the read stages of
+       twelve channels dumping on one sample, so the dumps at or before
+       ``W - 5`` produce records and the later ones do not
+     - CI
+     - Pass, seeds 1 and 2 (boundary after slot 5 and after slot 10)
    * - ``reset_soft_ring``
      - Dump ring soft reset with bursts in flight, ring register access
        right after it, later records match

@@ -111,14 +111,14 @@ bool Block::stop(int c, uint64_t cycle) {
   return true;
 }
 
-// The load falls anywhere in the 200 cycles after the take, so an ARM that reaches a read stage in
-// that window may be checked either way. The model checks an ARM that reaches the take at the load
-// and any later one at its write; tests keep their ARMs out of the window.
+// The load is at a read stage after the take and within 200 cycles of it, so an ARM that first
+// reaches the frame after the take or earlier is checked at the load. A later one may be checked
+// either way up to the load bound; the model checks it at its write, and tests keep out of that window.
 bool Block::arm(int c, uint64_t cycle) {
   if (!running_.at(c)) return false;
   uint64_t frame = control_frame(c, cycle);
   if (short_integration(shadow_[c].update.int_len, loaded_len_[c])) {
-    if (frame > take_frame_[c]) {
+    if (frame > take_frame_[c] + 1) {
       ++refused_arms;
       return false;
     }

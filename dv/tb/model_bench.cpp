@@ -71,7 +71,7 @@ void ModelBench::apb_access(const Pins& pins, uint32_t* rdata, bool* error, bool
   if (addr == regmap::kId) { if (check) *error = true; else *rdata = regmap::kIdValue; return; }
   if (addr == regmap::kCtrl) { if (write) enable_ = data & 1; else *rdata = enable_; return; }
   if (addr == regmap::kIrqStatus) { if (write) irq_status_ &= ~data; else *rdata = irq_status_; return; }
-  if (addr == regmap::kIrqEnable) { if (write) irq_enable_ = data & (regmap::kIrqAll | regmap::kIrqRefused); else *rdata = irq_enable_; return; }
+  if (addr == regmap::kIrqEnable) { if (write) irq_enable_ = data & regmap::kIrqAll; else *rdata = irq_enable_; return; }
   if (addr == regmap::kEpochStartLo) { if (write) epoch_start_ = (epoch_start_ & ~0xFFFFFFFFull) | data; else *rdata = uint32_t(epoch_start_); return; }
   if (addr == regmap::kEpochStartHi) { if (write) epoch_start_ = (epoch_start_ & 0xFFFFFFFFull) | uint64_t(data) << 32; else *rdata = uint32_t(epoch_start_ >> 32); return; }
   if (addr == regmap::kEpochPeriod) { if (write) epoch_period_ = data; else *rdata = epoch_period_; return; }

@@ -103,5 +103,6 @@ static_assert(kIrqSlip == OLT_IRQ_SLIP && kIrqLateStart == OLT_IRQ_LATE_START &&
                   kIrqMeasError == OLT_IRQ_MEAS_ERROR && kIrqEpochDrop == OLT_IRQ_EPOCH_DROP &&
                   kIrqDumpDrop == OLT_IRQ_DUMP_DROP && kIrqAll == OLT_IRQ_ALL,
               "interrupt bits");
+static_assert(kChRefused == OLT_CH_REFUSED(0) && kIrqRefused == OLT_IRQ_REFUSED, "short-integration refusal");
 
 }  // namespace regmap

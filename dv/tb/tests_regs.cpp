@@ -96,6 +96,7 @@ void test_regs_reset(Harness& harness, const RunOptions& options) {
     expect_eq(harness, apb.read(kChActive + 4 * word), 0, "CH_ACTIVE");
     expect_eq(harness, apb.read(kChPool + 4 * word), 0, "CH_POOL");
     expect_eq(harness, apb.read(kChLate + 4 * word), 0, "CH_LATE");
+    expect_eq(harness, apb.read(kChRefused + 4 * word), 0, "CH_REFUSED");
   }
   expect_eq(harness, apb.read(kSlipCount), 0, "SLIP_COUNT");
   expect_eq(harness, apb.read(kEpochStartLo), 0, "EPOCH_START_LO");
@@ -201,8 +202,8 @@ void test_regs_refused(Harness& harness, const RunOptions& options) {
 
   // Unmapped addresses
   harness.log.info("unmapped addresses");
-  for (uint32_t addr : {0x014u, 0x0FCu, 0x10Cu, 0x280u, 0x634u, 0x704u, 0x800u, 0x103Cu, 0x4000u, 0x8000u,
-                        0xFFFFCu}) {
+  for (uint32_t addr : {0x014u, 0x0FCu, 0x10Cu, 0x280u, 0x634u, 0x64Cu, 0x704u, 0x800u, 0x103Cu, 0x4000u,
+                        0x8000u, 0xFFFFCu}) {
     apb.read_refused(addr);
     apb.write_refused(addr, 0xFFFFFFFF);
   }
