@@ -11,13 +11,9 @@ module olt_code_arbiter_fv
 );
 
   localparam int unsigned LaneWaitBound = 10;
-  localparam int unsigned AcqWaitBound = 3;
+  localparam int unsigned TurnWaitBound = 7;
   localparam int unsigned WaitWidth = 4;
-  localparam logic [1:0] AcqCycle = 2'd3;
-  localparam int unsigned ApbWaitBound = 31;
-  localparam int unsigned ApbWaitWidth = 6;
-  localparam int unsigned AcqBurst = 5;
-  localparam int unsigned AcqRefill = 16;
+  localparam logic [1:0] SharedCycle = 2'd3;
 
   logic [NumLanes-1:0] lane_grant;
   logic acq_grant;
@@ -47,6 +43,7 @@ module olt_code_arbiter_fv
 
   // Count cycles since reset, four to a round
   logic [1:0] cycle_q;
+  logic shared_cycle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,14 +53,31 @@ module olt_code_arbiter_fv
     end
   end
 
+  assign shared_cycle = cycle_q == SharedCycle;
+
+  // Remember which of acquisition and APB had the last fourth cycle either used
+  logic apb_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_due_q <= 1'b0;
+    end else if (shared_cycle && acq_grant) begin
+      apb_due_q <= 1'b1;
+    end else if (shared_cycle && apb_grant) begin
+      apb_due_q <= 1'b0;
+    end
+  end
+
   // Count cycles each requester has waited
   logic [NumLanes-1:0][WaitWidth-1:0] lane_wait_q;
   logic [WaitWidth-1:0] acq_wait_q;
+  logic [WaitWidth-1:0] apb_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_wait_q <= '0;
       acq_wait_q  <= '0;
+      apb_wait_q  <= '0;
     end else begin
       for (int l = 0; l < NumLanes; l++) begin
         if (lane_valid_i[l] && !lane_grant[l] && lane_wait_q[l] != '1) begin
@@ -77,6 +91,11 @@ module olt_code_arbiter_fv
       end else if (!acq_valid_i || acq_grant) begin
         acq_wait_q <= '0;
       end
+      if (apb_valid_i && !apb_grant && apb_wait_q != '1) begin
+        apb_wait_q <= apb_wait_q + 1'b1;
+      end else if (!apb_valid_i || apb_grant) begin
+        apb_wait_q <= '0;
+      end
     end
   end
 
@@ -85,7 +104,6 @@ module olt_code_arbiter_fv
 
   assign owners = {lane_grant, acq_grant, apb_grant};
 
-`ifndef OLT_FV_APB
   arb_one_owner_a :
   assert property (@(posedge clk_i) !rst_ni || (owners & (owners - 1'b1)) == '0);
 
@@ -95,17 +113,24 @@ module olt_code_arbiter_fv
 
   // Three cycles in four belong to the lanes
   arb_lane_cycle_a :
-  assert property (@(posedge clk_i) !rst_ni || cycle_q == AcqCycle || !(|lane_valid_i)
+  assert property (@(posedge clk_i) !rst_ni || shared_cycle || !(|lane_valid_i)
       || (|lane_grant));
 
-  // The fourth cycle belongs to acquisition when it requests
-  arb_acq_cycle_a :
-  assert property (@(posedge clk_i) !rst_ni || cycle_q != AcqCycle || !acq_valid_i || acq_grant);
+  // The fourth cycle goes to acquisition or APB whenever one of them requests
+  arb_shared_cycle_a :
+  assert property (@(posedge clk_i) !rst_ni || !shared_cycle || !(acq_valid_i || apb_valid_i)
+      || acq_grant || apb_grant);
 
-  // APB only takes a cycle its owner leaves unused
-  arb_apb_unused_cycle_a :
-  assert property (@(posedge clk_i) !rst_ni || !apb_grant
-      || (cycle_q == AcqCycle ? !acq_valid_i : !(|lane_valid_i)));
+  // When both request there, it goes to the one that did not have the last such cycle
+  arb_shared_turn_a :
+  assert property (@(posedge clk_i) !rst_ni || !shared_cycle || !(acq_valid_i && apb_valid_i)
+      || (apb_grant == apb_due_q && acq_grant == !apb_due_q));
+
+  // Outside the fourth cycle, acquisition and APB only take a cycle no lane requests,
+  // and APB comes first there
+  arb_lane_cycle_unused_a :
+  assert property (@(posedge clk_i) !rst_ni || shared_cycle || ((!apb_grant
+      || !(|lane_valid_i)) && (!acq_grant || !(|lane_valid_i) && !apb_valid_i)));
 
   // Bounded waits
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_wait
@@ -114,8 +139,10 @@ module olt_code_arbiter_fv
   end
 
   arb_acq_wait_a :
-  assert property (@(posedge clk_i) !rst_ni || acq_wait_q <= WaitWidth'(AcqWaitBound));
-`endif
+  assert property (@(posedge clk_i) !rst_ni || acq_wait_q <= WaitWidth'(TurnWaitBound));
+
+  arb_apb_wait_a :
+  assert property (@(posedge clk_i) !rst_ni || apb_wait_q <= WaitWidth'(TurnWaitBound));
 
   // The bounds are reached
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
@@ -123,53 +150,10 @@ module olt_code_arbiter_fv
     cover property (@(posedge clk_i) rst_ni && lane_wait_q[l] == WaitWidth'(LaneWaitBound));
   end
 
-`ifdef OLT_FV_APB
-  // Acquisition rate: a burst of five requests, then one per 16 cycles
-  logic [2:0] acq_tokens_q;
-  logic [3:0] acq_refill_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acq_tokens_q <= 3'(AcqBurst);
-      acq_refill_q <= '0;
-    end else begin
-      acq_refill_q <= acq_refill_q + 1'b1;
-      acq_tokens_q <= acq_tokens_q - 3'(acq_grant)
-          + 3'(acq_refill_q == 4'(AcqRefill - 1) && acq_tokens_q != 3'(AcqBurst));
-    end
-  end
-
-  // APB holds its request until granted
-  logic apb_wait_q;
-  logic [ApbWaitWidth-1:0] apb_stall_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      apb_wait_q  <= 1'b0;
-      apb_stall_q <= '0;
-    end else begin
-      apb_wait_q <= apb_valid_i && !apb_grant;
-      if (!apb_valid_i || apb_grant) begin
-        apb_stall_q <= '0;
-      end else if (apb_stall_q != '1) begin
-        apb_stall_q <= apb_stall_q + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    assume (!acq_valid_i || acq_tokens_q != '0);
-    assume (!apb_wait_q || apb_valid_i);
-  end
-
-  arb_apb_wait_a :
-  assert property (@(posedge clk_i) !rst_ni || apb_stall_q <= ApbWaitWidth'(ApbWaitBound));
+  arb_acq_wait_reached_c :
+  cover property (@(posedge clk_i) rst_ni && acq_wait_q == WaitWidth'(TurnWaitBound));
 
   arb_apb_wait_reached_c :
-  cover property (@(posedge clk_i) rst_ni && apb_stall_q == ApbWaitWidth'(ApbWaitBound));
-`endif
-
-  arb_acq_wait_reached_c :
-  cover property (@(posedge clk_i) rst_ni && acq_wait_q == WaitWidth'(AcqWaitBound));
+  cover property (@(posedge clk_i) rst_ni && apb_wait_q == WaitWidth'(TurnWaitBound));
 
 endmodule

@@ -16,14 +16,12 @@ module olt_code_arbiter_sva
 );
 
   localparam int unsigned LaneWaitBound = 10;
-  localparam int unsigned AcqWaitBound = 3;
-  localparam logic [1:0] AcqCycle = 2'd3;
-  localparam int unsigned ApbWaitBound = 31;
-  localparam int unsigned AcqBurst = 5;
-  localparam int unsigned AcqRefill = 16;
+  localparam int unsigned TurnWaitBound = 7;
+  localparam logic [1:0] SharedCycle = 2'd3;
 
   // Count cycles since reset, four to a round
   logic [1:0] cycle_q;
+  logic shared_cycle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -33,17 +31,35 @@ module olt_code_arbiter_sva
     end
   end
 
+  assign shared_cycle = cycle_q == SharedCycle;
+
+  // Remember which of acquisition and APB had the last fourth cycle either used
+  logic apb_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_due_q <= 1'b0;
+    end else if (shared_cycle && acq_grant_o) begin
+      apb_due_q <= 1'b1;
+    end else if (shared_cycle && apb_grant_o) begin
+      apb_due_q <= 1'b0;
+    end
+  end
+
   `OLT_ASSERT(arb_one_owner_a, $onehot0({lane_grant_o, acq_grant_o, apb_grant_o}), clk_i, rst_ni)
   `OLT_ASSERT(
       arb_grant_requested_a,
       (lane_grant_o & ~lane_valid_i) == '0 && (!acq_grant_o || acq_valid_i) && (!apb_grant_o || apb_valid_i),
       clk_i, rst_ni)
-  `OLT_ASSERT(arb_lane_cycle_a, cycle_q != AcqCycle && (|lane_valid_i) |-> |lane_grant_o, clk_i,
+  `OLT_ASSERT(arb_lane_cycle_a, !shared_cycle && (|lane_valid_i) |-> |lane_grant_o, clk_i, rst_ni)
+  `OLT_ASSERT(arb_shared_cycle_a, shared_cycle && (acq_valid_i || apb_valid_i)
+                                  |-> acq_grant_o || apb_grant_o, clk_i, rst_ni)
+  `OLT_ASSERT(arb_shared_turn_a, shared_cycle && acq_valid_i && apb_valid_i
+                                 |-> apb_grant_o == apb_due_q && acq_grant_o == !apb_due_q, clk_i,
               rst_ni)
-  `OLT_ASSERT(arb_acq_cycle_a, cycle_q == AcqCycle && acq_valid_i |-> acq_grant_o, clk_i, rst_ni)
-  `OLT_ASSERT(arb_apb_unused_cycle_a,
-              apb_grant_o |-> ((cycle_q == AcqCycle) ? !acq_valid_i : !(|lane_valid_i)), clk_i,
-              rst_ni)
+  `OLT_ASSERT(arb_lane_cycle_unused_a,
+              !shared_cycle && (apb_grant_o || acq_grant_o)
+              |-> !(|lane_valid_i) && (apb_grant_o || !apb_valid_i), clk_i, rst_ni)
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     `OLT_ASSERT(arb_lane_wait_a,
@@ -51,35 +67,9 @@ module olt_code_arbiter_sva
                 clk_i, rst_ni)
   end
 
-  `OLT_ASSERT(arb_acq_wait_a, acq_valid_i |-> ##[0:AcqWaitBound] (acq_grant_o || !acq_valid_i),
+  `OLT_ASSERT(arb_acq_wait_a, acq_valid_i |-> ##[0:TurnWaitBound] (acq_grant_o || !acq_valid_i),
               clk_i, rst_ni)
-
-  // The APB bound holds while acquisition keeps to a burst of five requests and then one per
-  // 16 cycles. A bench that requests faster suspends the check until APB is idle and the
-  // burst allowance is back.
-  logic [2:0] acq_tokens_q;
-  logic [3:0] acq_refill_q;
-  logic rate_kept_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acq_tokens_q <= 3'(AcqBurst);
-      acq_refill_q <= '0;
-      rate_kept_q  <= 1'b1;
-    end else begin
-      acq_refill_q <= acq_refill_q + 1'b1;
-      acq_tokens_q <= acq_tokens_q - 3'(acq_grant_o && acq_tokens_q != '0)
-          + 3'(acq_refill_q == 4'(AcqRefill - 1) && acq_tokens_q != 3'(AcqBurst));
-      if (acq_valid_i && acq_tokens_q == '0) begin
-        rate_kept_q <= 1'b0;
-      end else if (!apb_valid_i && acq_tokens_q == 3'(AcqBurst)) begin
-        rate_kept_q <= 1'b1;
-      end
-    end
-  end
-
-  `OLT_ASSERT(arb_apb_wait_a,
-              apb_valid_i && rate_kept_q |-> ##[0:ApbWaitBound] (apb_grant_o || !apb_valid_i || !rate_kept_q),
+  `OLT_ASSERT(arb_apb_wait_a, apb_valid_i |-> ##[0:TurnWaitBound] (apb_grant_o || !apb_valid_i),
               clk_i, rst_ni)
 
 endmodule
@@ -103,7 +93,7 @@ module olt_codemem_sva
   localparam int unsigned Latency = 2;
   localparam int unsigned NumPorts = NumLanes + 1;
   localparam int unsigned LaneStallMax = 125;
-  localparam int unsigned ApbStallMax = 63;
+  localparam int unsigned ApbStallMax = 10;
 
   logic [NumPorts-1:0] taken;
   logic [NumPorts-1:0][SlotWidth-1:0] taken_tag;
@@ -164,7 +154,8 @@ module olt_codemem_sva
                 clk_i, rst_ni)
   end
 
-  // A lane request is taken within 125 cycles, and an APB window access ends within 64
+  // A lane request is taken within 125 cycles, and an APB window access is answered within
+  // 10 cycles
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_stall
     `OLT_ASSERT(cm_lane_answer_a,
                 lane_req_i[l].valid |-> ##[0:LaneStallMax] (lane_ready_o[l] || !lane_req_i[l].valid),
@@ -249,6 +240,10 @@ module olt_regs_sva
   `OLT_ASSERT(regs_w1c_event_wins_a, $past(rst_ni) |-> ($past(irq_event_i) & ~irq_status_q) == '0,
               clk_i, rst_ni)
   `OLT_ASSERT(regs_one_unit_a, $onehot0(unit_valid), clk_i, rst_ni)
+
+  // A code SRAM window transfer ends with at most 10 wait states
+  `OLT_ASSERT(apb_code_stall_a, psel_i && !penable_i && code_window |-> ##[1:11] pready_o, clk_i,
+              rst_ni)
 
 
 endmodule

@@ -31,7 +31,8 @@ module olt_codemem
   localparam int unsigned BankDepth = CodeWords / NumBanks;
   localparam int unsigned RowWidth = $clog2(BankDepth);
   localparam int unsigned WordWidth = 32;
-  localparam int unsigned ApbWaitMax = 64;
+  // APB wait: the arbiter's 7 cycles, then the grant and read cycles
+  localparam int unsigned ApbWaitMax = 10;
 
   typedef enum logic [1:0] {
     SourceLane,
@@ -233,7 +234,7 @@ module olt_codemem
     end
   end
 
-  `OLT_ASSERT(apb_wait_bound_a, apb_wait_q < ApbWaitMax, clk_i, rst_ni)
+  `OLT_ASSERT(apb_wait_bound_a, apb_wait_q <= ApbWaitMax, clk_i, rst_ni)
 `endif
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_check

@@ -464,8 +464,14 @@ module olt_platform_tb;
     end
     if (with_apb) begin
       repeat (3) next_cycle();
-      expect_read(CodeRamBase + 20'(81 * 4), code_model[81], "code word under lane load");
-      if (apb_cycles > 64) fail("APB stall past 64 cycles");
+      // Read twice, so the second read meets acquisition's turn of the fourth cycle
+      for (int r = 0; r < 2; r++) begin
+        expect_read(CodeRamBase + 20'((81 + r) * 4), code_model[81+r], "code word under lane load");
+        $display("[%0d] codemem: APB read under load took %0d access cycles", cyc, apb_cycles);
+        if (apb_cycles > 11) begin
+          fail($sformatf("APB read took %0d access cycles, above 11", apb_cycles));
+        end
+      end
     end
     while (lane_responses < NumChannels) begin
       next_cycle();
@@ -478,6 +484,41 @@ module olt_platform_tb;
     $display("[%0d] codemem: last of 96 responses %0d cycles after the requests", cyc,
              lane_done_cycle - start + 1);
     if (lane_done_cycle - start + 1 > 130) fail("96 lane requests took more than 130 cycles");
+    repeat (4) next_cycle();
+  endtask
+
+  // APB reads against lanes and acquisition that request in every cycle
+  task automatic test_code_apb_turns();
+    longint start;
+    int longest;
+    $display("[%0d] codemem: APB reads beside 96 lane requests and acquisition in every cycle",
+             cyc);
+    lane_responses = 0;
+    acq_responses = 0;
+    longest = 0;
+    acq_mode = 1;
+    next_cycle();
+    start = cyc + 1;
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int s = 0; s < NumSlots; s++) lane_queue[l].push_back('{pick_word(), s, 0});
+    end
+    for (int r = 0; r < 8; r++) begin
+      expect_read(CodeRamBase + 20'((81 * r) * 4), code_model[81*r], "code word beside acquisition");
+      if (apb_cycles > longest) longest = apb_cycles;
+      if (apb_cycles > 11) begin
+        fail($sformatf("APB read %0d took %0d access cycles, above 11", r, apb_cycles));
+      end
+    end
+    $display("[%0d] codemem: longest of 8 APB reads %0d access cycles", cyc, longest);
+    while (lane_responses < NumChannels) begin
+      next_cycle();
+      if (cyc - start > 400) begin
+        fail("lane requests not answered");
+        break;
+      end
+    end
+    acq_mode = 0;
+    if (acq_responses == 0) fail("acquisition never answered");
     repeat (4) next_cycle();
   endtask
 
@@ -764,6 +805,7 @@ module olt_platform_tb;
     test_code_lanes(0, 1'b0);
     test_code_lanes(1, 1'b0);
     test_code_lanes(2, 1'b1);
+    test_code_apb_turns();
     test_time();
     $display("[%0d] frames checked %0d, epochs %0d", cyc, frames_seen, epochs_seen);
     if (errors == 0) begin
