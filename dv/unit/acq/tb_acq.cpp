@@ -76,8 +76,8 @@ class Bench {
     top_->band1_i_i = 0;
     top_->band1_q_i = 0;
 
-    // Code port, one cycle in four, answers in order three cycles later
-    top_->code_ready_i = (cycle_ % 4) == 3;
+    // Code port, one cycle in eight as under APB contention, answers in order three cycles later
+    top_->code_ready_i = (cycle_ % 8) == 7;
     top_->code_rsp_valid_i = 0;
     if (!code_queue_.empty() && code_queue_.front().due <= cycle_) {
       top_->code_rsp_valid_i = 1;

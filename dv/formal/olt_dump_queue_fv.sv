@@ -6,7 +6,6 @@ module olt_dump_queue_fv
 (
     input logic                            clk_i,
     input logic                            rst_ni,
-    input logic                            flush_i,
     input logic      [       NumLanes-1:0] lane_valid_i,
     input logic      [      SlotWidth-1:0] lane_slot_i,
     input olt_dump_t [       NumLanes-1:0] lane_dump_i,
@@ -30,7 +29,6 @@ module olt_dump_queue_fv
   olt_dump_queue u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
       .lane_valid_i(lane_valid_i),
       .lane_slot_i (lane_slot_i),
       .lane_dump_i (lane_dump_i),
@@ -40,7 +38,7 @@ module olt_dump_queue_fv
       .overflow_o  (overflow)
   );
 
-  // Hold reset in the first cycle only, and no flush
+  // Hold reset in the first cycle only
   logic first_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -49,7 +47,21 @@ module olt_dump_queue_fv
 
   always_comb begin
     assume (rst_ni == !first_q);
-    assume (!flush_i);
+  end
+
+  // Lanes dump on the slot of the cycle, which counts 0 to 11
+  logic [SlotWidth-1:0] slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else begin
+      slot_q <= (slot_q == SlotWidth'(NumSlots - 1)) ? '0 : slot_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (lane_slot_i == slot_q);
   end
 
   // Hold the solver's choices
