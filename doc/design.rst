@@ -141,6 +141,8 @@ effect on the design.
 
 .. include:: design/storage.rst
 
+.. include:: design/codemem.rst
+
 .. include:: design/tracking.rst
 
 .. include:: design/loop.rst

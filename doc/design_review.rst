@@ -91,14 +91,21 @@ Tracking path
    * - 8
      - All 96 channels enter a new memory-code word in one frame. 96
        requests take about 96 cycles, and an acquisition memory-code
-       replica starves behind them.
+       replica starves behind them. An APB window access also waits without
+       bound while every lane requests and acquisition requests in every
+       fourth cycle.
      - medium
-     - The arbiter gives three cycles in four to the lanes and one to
-       acquisition, then APB. Lanes are answered within 128 cycles and
-       acquisition keeps a four-word replica FIFO. An assertion checks the
-       bound.
+     - The arbiter gives three cycles in four to the lanes. Acquisition
+       and APB take turns in the fourth when both wait, so acquisition is
+       granted at least one cycle in eight and an APB window access has at
+       most 10 wait states. Lanes are answered within 128 cycles, and the
+       four-word replica FIFO is proved never to run dry at one grant in
+       eight cycles.
      - ``top_memcode_96`` with assertions on; ``acq_memcode_beside_96``
-       runs a memory-code search beside 96 memory-code channels
+       runs a memory-code search beside 96 memory-code channels;
+       ``platform_test`` reads over APB beside every lane and acquisition
+       requesting in every cycle; ``apb_code_stall_a`` and
+       ``rep_keeps_up_a`` in ``make formal``
    * - 9
      - A 3-bit sample times a 3-bit carrier gives up to 24 per sample, which
        overflows 24 bits over 20 ms. Clean high-C/N0 inputs saturate.

@@ -124,8 +124,11 @@ APB access
 
 Every access takes at least one wait state: ``pready_o`` is low in the first
 access cycle. Register accesses complete in the second cycle. Accesses to
-the code SRAM window and to the channel descriptors may take more cycles;
-the stall is bounded by 64 cycles. A transfer is refused with ``pslverr_o``
+the code SRAM window and to the channel descriptors may take more cycles,
+and the stall is bounded by 64 cycles. A code SRAM window access has at
+most 10 wait states, so ``pready_o`` rises at the latest in its eleventh
+access cycle and the transfer takes at most 12 cycles with its setup
+cycle, whatever the lanes and acquisition request. A transfer is refused with ``pslverr_o``
 and changes no state when it hits an unmapped address, writes a read-only
 register, writes with a strobe low, or breaks a rule of the register it
 targets (listed with the register). A refused read returns zero. While a
@@ -975,8 +978,12 @@ Requests that meet
    * - W1C write and a new event on the same bit
      - The bit stays set
    * - Code SRAM: lanes, acquisition and APB in one cycle
-     - Three cycles in four go to the lanes in round robin; the fourth goes
-       to acquisition, or to APB when acquisition does not request
+     - Three cycles in four go to the lanes in round robin. The fourth goes
+       to acquisition or APB. When both wait, it goes to the one of the two
+       that did not have the last fourth cycle either of them used, so
+       acquisition is granted at least one cycle in eight while it
+       requests. A lane cycle that no lane requests goes to APB, then to
+       acquisition.
    * - ``RD_IDX`` write and the full check in one cycle
      - The check sees the old value
    * - Epoch while the latch is held

@@ -62,13 +62,6 @@ Features not built or not reachable
        slang or eqy), and rows 30, 31 and 32 survive without a test or a
        proof (``dv/mutants/known.csv``). Rows 5, 11 and 13 are proved
        equivalent by eqy, which is not part of CI.
-   * - Code SRAM APB stall
-     - The 64-cycle bound on APB accesses to the code SRAM holds only while
-       acquisition leaves some of its fourth cycles unused. The proof of the
-       34-cycle wait assumes at most 5 acquisition requests in a burst and
-       then one every 16 cycles, which is not proved on the replica
-       generator, and it is composed from separate proofs of the arbiter and
-       the code SRAM.
    * - Very short codes
      - A code of 1 to 3 chips at the highest code rate with ``INT_LEN`` 1
        dumps faster than the loop engine's 150-cycle rule per channel, and
@@ -83,9 +76,9 @@ Features not built or not reachable
        for one output sample (up to 256 frames) before ``START``. A search
        started sooner captures and hands off with a slightly drifted phase.
    * - Formal proofs not written
-     - The dump queue (nothing lost or duplicated, arrival order) and the
-       hand-off against APB on one channel are not proved. A dump-queue
-       harness exists in ``dv/formal/pending`` and has never been run.
+     - The hand-off against APB on one channel is not proved. The dump
+       queue is proved only with two lanes dumping and for 12 cycles from
+       reset, and its drain bound is checked only in simulation.
 
 Tests not run, failing or weak
 ------------------------------

@@ -2,9 +2,10 @@ Formal proofs
 -------------
 
 The units whose faults are hardest to reach in simulation carry formal
-proofs: the code SRAM arbiter and port, the register file, the front-end
-requantizer, and the DMA rings with their record sources and AXI write
-manager. Each property is written twice. A proof harness in
+proofs: the code SRAM arbiter and port, the APB path to the code SRAM, the
+acquisition replica FIFO, the register file, the front-end requantizer, the
+tracking dump queue, and the DMA rings with their record sources and AXI
+write manager. Each property is written twice. A proof harness in
 ``dv/formal/*_fv.sv`` instantiates the unit, constrains its inputs with
 assumptions and states the property as a clocked assertion of one
 expression, which SymbiYosys reads through ``read_slang``. The same property
@@ -40,8 +41,8 @@ Running the proofs
    * - ``formal_sva``
      - Not part of ``make formal``. A random bench
        (``dv/formal/olt_formal_tb.sv``) drives the arbiter, code SRAM,
-       register file, requantizer, DMA ring and write manager within the
-       proof assumptions for 200,000 cycles (``FORMAL_CYCLES``).
+       register file, requantizer, DMA ring, write manager and dump queue
+       within the proof assumptions for 200,000 cycles (``FORMAL_CYCLES``).
 
 A property listed in ``dv/formal/known_issues.txt`` is reported as a known
 issue instead, and fails the run if it passes, so the list stays current.
@@ -49,7 +50,8 @@ Work directories and counterexample traces are written to
 ``build/formal/<file>_<task>``.
 
 Proofs run at the real widths of ``olt_pkg``. Where a range comes from a
-register rather than a width, the harness restricts it. The DMA ring is
+register rather than a width, the harness restricts it. The dump queue is
+proved at a small size, with only two of its eight lanes dumping. The DMA ring is
 proved for ``SIZE`` up to 5 and the DMA record path for ``SIZE`` up to 4,
 with 16-bit indices and 40-bit addresses.
 
@@ -69,6 +71,9 @@ Engines
        for the measurement record split, which carry 40-bit address
        arithmetic that ``pdr`` handles slowly, and the bounded proof of the
        code SRAM data properties (24 cycles from reset)
+   * - ``abc bmc3``
+     - The bounded proof of the dump queue (12 cycles from reset), which
+       ``smtbmc`` takes over ten minutes to reach at that depth
    * - ``smtbmc yices``
      - The cover tasks that show the bounds are reached
 
@@ -99,7 +104,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 6 s
+     - ARB_T
      - ``formal``
    * - ``arb_grant_requested_a``
      - Arbiter
@@ -107,7 +112,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 6 s
+     - ARB_T
      - ``formal``
    * - ``arb_lane_cycle_a``
      - Arbiter
@@ -115,25 +120,34 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 6 s
+     - ARB_T
      - ``formal``
-   * - ``arb_acq_cycle_a``
+   * - ``arb_shared_cycle_a``
      - Arbiter
-     - The fourth cycle is reserved for acquisition: it is granted whenever
-       it requests there
+     - The fourth cycle goes to acquisition or APB whenever one of them
+       requests
      - pdr
      - Unbounded
      - Pass
-     - 6 s
+     - ARB_T
      - ``formal``
-   * - ``arb_apb_unused_cycle_a``
+   * - ``arb_shared_turn_a``
      - Arbiter
-     - APB is granted only in a fourth cycle that acquisition leaves unused
-       or in a lane cycle that no lane requests
+     - When both request in the fourth cycle, it goes to the one that did
+       not have the last fourth cycle either of them used
      - pdr
      - Unbounded
      - Pass
-     - 6 s
+     - ARB_T
+     - ``formal``
+   * - ``arb_lane_cycle_unused_a``
+     - Arbiter
+     - Outside the fourth cycle, APB and acquisition take only a cycle that
+       no lane requests, APB first
+     - pdr
+     - Unbounded
+     - Pass
+     - ARB_T
      - ``formal``
    * - ``arb_lane_wait_a``
      - Arbiter
@@ -142,33 +156,78 @@ runs in the same call.
      - pdr
      - Unbounded, each lane
      - Pass
-     - 6 s
+     - ARB_T
      - ``formal``
-   * - ``arb_acq_wait_a``
+   * - ``arb_acq_wait_a``, ``arb_apb_wait_a``
      - Arbiter
-     - An acquisition request waits at most 3 cycles
+     - An acquisition request and an APB request each wait at most 7
+       cycles, with all requesters in any pattern
      - pdr
      - Unbounded
      - Pass
-     - 6 s
-     - ``formal``
-   * - ``arb_apb_wait_a``
-     - Arbiter
-     - An APB request waits at most 31 cycles, with all lanes requesting and
-       acquisition within the rate given below
-     - pdr
-     - Unbounded
-     - Pass
-     - 8 s
+     - ARB_T
      - ``formal``
    * - ``arb_lane_wait_reached_c``, ``arb_acq_wait_reached_c``,
        ``arb_apb_wait_reached_c``
      - Arbiter
-     - The waits of 10, 3 and 31 cycles occur, so the bounds are tight
+     - The waits of 10, 7 and 7 cycles occur, so the bounds are tight
      - yices
-     - 48 cycles
-     - Reached at steps 14, 5 and 41
-     - 3 s
+     - 32 cycles
+     - Reached at steps ARB_STEPS
+     - ARB_C
+     - ``formal``
+   * - ``apb_code_stall_a``
+     - APB window
+     - A code SRAM window transfer, from the APB port through the register
+       file and the code SRAM, ends with at most 10 wait states, with lanes
+       and acquisition requesting at any rate
+     - pdr
+     - Unbounded
+     - Pass
+     - APB_T
+     - ``formal``
+   * - ``apb_code_stall_reached_c``
+     - APB window
+     - A transfer with 10 wait states occurs
+     - yices
+     - 24 cycles
+     - Reached at step APB_STEP
+     - APB_C
+     - ``formal``
+   * - ``rep_primed_a``
+     - Replica
+     - After a start, the FIFO is full before the third word is finished
+     - pdr
+     - Unbounded
+     - Pass
+     - REP_P
+     - ``formal``
+   * - ``rep_keeps_up_a``
+     - Replica
+     - Once full, the FIFO never runs dry while the generator runs a memory
+       code, whatever the replay takes
+     - pdr
+     - Unbounded
+     - Pass
+     - REP_K
+     - ``formal``
+   * - ``dq_first_once_a``, ``dq_second_once_a``
+     - Dump queue
+     - A marked dump leaves the queue once, after it arrived, with its
+       channel, so none is duplicated or made up
+     - bmc3
+     - 12 cycles
+     - Pass
+     - DQ_T
+     - ``formal``
+   * - ``dq_order_a``
+     - Dump queue
+     - Two marked dumps leave in arrival order, lanes of one cycle in lane
+       order
+     - bmc3
+     - 12 cycles
+     - Pass
+     - DQ_T
      - ``formal``
    * - ``cm_rsp_in_order_a``
      - Code SRAM
@@ -398,9 +457,10 @@ testbenches.
 Bounds at the ports
 ~~~~~~~~~~~~~~~~~~~
 
-Three bounds are composed from the rows above rather than proved in one
+Two bounds are composed from the rows above rather than proved in one
 harness, because ``pdr`` does not finish them on the code SRAM with its
-shadow queues within the task time.
+shadow queues within the task time. The APB bound is proved end to end by
+``apb_code_stall_a``.
 
 .. list-table::
    :header-rows: 1
@@ -414,15 +474,12 @@ shadow queues within the task time.
      - 13 cycles
      - ``cm_lane_offer_a``, ``arb_lane_wait_a`` (10 cycles of waiting, then
        taken) and ``cm_rsp_latency_a`` (answered 2 cycles later)
-   * - An acquisition request is served in its reserved cycle
-     - Within 3 cycles
-     - ``arb_acq_cycle_a`` and ``arb_acq_wait_a``
-   * - An APB code SRAM window access ends within the stall bound of 64
-       cycles
-     - 34 cycles at the code SRAM port
-     - ``cm_apb_latency_a``, ``arb_apb_wait_a`` (31 cycles) and the grant
-       and read cycles (3 cycles). The cycles the register file adds in
-       front of the code SRAM are not part of this proof.
+   * - Acquisition is granted at least one cycle in eight while it
+       requests, which the replica proofs assume of the port
+     - Taken within 8 cycles of its offer
+     - ``arb_acq_wait_a`` (7 cycles of waiting), the ready flop of
+       ``olt_codemem`` (taken in the cycle after the pick) and
+       ``cm_rsp_latency_a`` (answered 2 cycles later)
 
 ``WR_IDX`` is published only after the last write response of a record by
 the conjunction of ``dma_meas_split_a`` (only a record's final burst carries
@@ -443,14 +500,31 @@ testbenches apply resets in mid-run.
    * - Harness
      - Assumptions and gaps
    * - Arbiter
-     - None on the requests, except in the ``apb`` task. There APB holds its
-       request until granted and acquisition keeps to a burst of 5 requests
-       and then one every 16 cycles (a bucket of 5 refilled every 16
-       cycles). The replica FIFO of 4 words, each consumed in 64 half-chip
-       cycles, keeps acquisition well inside that rate once a pass runs, but
-       the rate itself is a property of ``olt_acq_replica`` and is not
-       proved here. Without it, lanes and acquisition that request in every
-       cycle hold APB off indefinitely.
+     - None on the requests.
+   * - APB window
+     - ``olt_regs`` and ``olt_codemem`` together. The APB manager follows
+       the protocol. The other units answer only a request, and a soft
+       reset runs only after its request. Lanes and acquisition hold a
+       request until it is taken and request at any rate. The RAM wrapper
+       is replaced by a model without contents
+       (``dv/formal/olt_ram_1p_timing_fv.sv``), because the proof is about
+       timing only.
+   * - Replica
+     - A memory code of 256 to 10,230 chips in one of the 48 slots, both
+       held. Starts, clears and the replay's ready are free. The port takes
+       a request within 8 cycles of its first offer (the arbiter bound
+       above) and answers it 2 cycles after the take with free data.
+   * - Dump queue
+     - The slot counts 0 to 11 from reset and only lanes 0 and 1 dump (the
+       small size). The loop engine takes a dump at least every 8 cycles.
+       The solver marks two accepted dumps by their counts, and no other
+       dump carries either count. The dump stores are replaced by a model
+       (``dv/formal/olt_ram_1p_dump_fv.sv``) that keeps, per entry, only
+       the mark and the channel. The proof is bounded at 12 cycles from
+       reset, so it covers the first few dumps of each lane and not a full
+       queue. The drain bound of 96 x 8 + 12 cycles cannot be reached
+       within that depth and is checked only by the concurrent assertion
+       below.
    * - Code SRAM
      - Lane, acquisition and APB requests are held until taken. The RAM
        wrapper is replaced by a model that keeps one bit of one word, both
@@ -499,15 +573,23 @@ Concurrent assertions in the unit testbenches
 state the proved properties as implications and sequences. They differ from
 the harnesses in these points:
 
-- ``arb_apb_wait_a`` is checked only while acquisition keeps to the rate of
-  the ``apb`` task. A faster acquisition load suspends it until APB is idle
-  and the burst allowance is back.
 - The ring index checks need firmware that moves ``RD_IDX`` forward over
   published records only. The DMA ``regs`` test writes ``RD_IDX`` outside
   that rule on purpose, which suspends them until the ring is emptied by a
   soft reset or a ``SIZE`` write.
-- ``cm_lane_answer_a`` and ``cm_apb_stall_a`` check the port bounds of 128
-  and 64 cycles end to end.
+- ``cm_lane_answer_a`` and ``cm_apb_stall_a`` check the code SRAM port
+  bounds of 128 and 10 cycles, and ``u_regs_sva.apb_code_stall_a`` checks
+  that a code SRAM window transfer has its ready within 11 access cycles.
+- ``rep_primed_a`` and ``rep_keeps_up_a`` are assertions of
+  ``olt_acq_replica`` itself, so they run in every acquisition test, unit
+  and top level.
+- The dump queue checker (``u_dump_queue_sva``, ``dq_once_a``,
+  ``dq_order_a`` and ``dq_drain_a``) keeps every accepted dump in arrival
+  order and compares each dump taken with the oldest, field for field, and
+  checks that the oldest leaves within 96 x 8 + 12 cycles of its arrival.
+  It runs in the random bench of ``make formal_sva``, which drives the full
+  queue (eight lanes, all 96 channels at once in stretches) with a loop
+  engine that takes a dump at least every 8 cycles.
 - ``dma_record_addr_a`` checks in every ring that a record is placed at
   ``BASE`` + index x record size. It has no proof, because the proofs run
   at a ``SIZE`` of at most 5 (see the open issue below).
@@ -563,7 +645,9 @@ The unit's own assertions fired as well where they cover the same rule
 Bug 5 gives APB the fourth cycle ahead of a waiting acquisition request in
 ``olt_code_arbiter.sv``. The platform testbench passed with it, because it
 never has acquisition and an APB window access waiting in the same fourth
-cycle, so that collision is covered by the proofs only.
+cycle, so that collision is covered by the proofs only. Bugs 5 and 6 were
+run on the arbiter before acquisition and APB took turns in the fourth
+cycle, and were not repeated after that change.
 
 The same kind of deliberate test bug, each applied once to a copy, shows
 that the new proofs can fail:
@@ -585,11 +669,18 @@ that the new proofs can fail:
      - Last flag on any burst of 16 beats or fewer remaining
      - ``dma_meas_split_a`` not proved (induction fails)
    * - ``olt_code_arbiter.sv``
-     - APB ahead of acquisition in the fourth cycle (bug 5)
+     - APB ahead of acquisition in the fourth cycle (bug 5), run on the
+       arbiter before the turn
      - ``arb_acq_cycle_a`` and ``arb_apb_unused_cycle_a`` fail at step 5
    * - ``olt_code_arbiter.sv``
-     - APB never granted in an idle lane cycle
+     - APB never granted in an idle lane cycle, run on the arbiter before
+       the turn
      - ``arb_apb_wait_a`` fails at step 38
+   * - ``olt_code_arbiter.sv``
+     - No turn: acquisition always first in the fourth cycle (the arbiter
+       before this change)
+     - ``arb_apb_wait_a`` fails at step 10 and ``apb_code_stall_a`` at
+       step 18
 
 Open issue found by the checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -606,15 +697,7 @@ on. The proofs and the unit testbench use small rings and do not reach it.
 Not done
 ~~~~~~~~
 
-- The dump queue (nothing lost or duplicated, arrival order) and the
-  hand-off against APB on one channel are not proved, because both units are
-  being redesigned. A harness for the dump queue is in
-  ``dv/formal/pending`` (``dq_first_once_a``, ``dq_second_once_a``,
-  ``dq_order_a`` and ``dq_drain_a``, with the drain bound of 96 x 8 + 12
-  cycles). It is written against the ports of ``olt_dump_queue``, has been
-  parsed but never run, and ``make formal`` does not read that folder. No
-  harness exists yet for the hand-off.
-- The acquisition request rate that the APB bound assumes is not proved on
-  ``olt_acq_replica``.
-- The APB stall at the APB port, including the register file's own cycles,
-  is bounded only through the code SRAM port figure above.
+- The hand-off against APB on one channel is not proved. No harness exists
+  for it.
+- The dump queue is proved only at two lanes and 12 cycles, and its drain
+  bound has no proof (see the assumptions above).

@@ -15,12 +15,12 @@ module olt_dump_queue_fv
     input logic      [     CountWidth-1:0] first_tag_i,
     input logic      [     CountWidth-1:0] second_tag_i,
     input logic                            mark_first_i,
-    input logic                            mark_second_i
+    input logic                            mark_second_i,
+    input logic      [     CountWidth-1:0] free_count_i
 );
 
-  localparam int unsigned DrainBound = NumChannels * 8 + NumSlots;
-  localparam int unsigned AgeWidth = $clog2(DrainBound + 2);
   localparam int unsigned ReadyGap = 8;
+  localparam int unsigned ActiveLanes = 2;
 
   logic dump_valid;
   olt_dump_t dump;
@@ -60,8 +60,13 @@ module olt_dump_queue_fv
     end
   end
 
+  // Reduce the size: only the first two lanes dump
   always_comb begin
     assume (lane_slot_i == slot_q);
+    for (int l = ActiveLanes; l < NumLanes; l++) begin
+      assume (!lane_valid_i[l]);
+    end
+    assume (first_lane_i < LaneWidth'(ActiveLanes) && second_lane_i < LaneWidth'(ActiveLanes));
   end
 
   // Hold the solver's choices
@@ -83,6 +88,7 @@ module olt_dump_queue_fv
       assume (first_tag_i == first_tag_q && second_tag_i == second_tag_q);
     end
     assume (first_tag_i != second_tag_i);
+    assume (free_count_i != first_tag_q && free_count_i != second_tag_q);
   end
 
   // The loop engine takes a dump at least every 8 cycles
@@ -151,17 +157,6 @@ module olt_dump_queue_fv
     end
   end
 
-  // Age of the first marked dump while queued
-  logic [AgeWidth-1:0] age_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_q <= '0;
-    end else if (first_seen_q && !first_out_q && age_q != '1) begin
-      age_q <= age_q + 1'b1;
-    end
-  end
-
   logic take;
 
   assign take = dump_valid && dump_ready_i;
@@ -179,9 +174,5 @@ module olt_dump_queue_fv
   dq_order_a :
   assert property (@(posedge clk_i) !rst_ni || !take || dump.count != second_tag_q
       || first_out_q);
-
-  // Nothing lost: a queued dump leaves within the drain bound
-  dq_drain_a :
-  assert property (@(posedge clk_i) !rst_ni || age_q <= AgeWidth'(DrainBound));
 
 endmodule

@@ -59,6 +59,7 @@ module olt_formal_tb
   olt_csr_req_t code_csr_req;
   olt_csr_rsp_t code_csr_rsp;
   int unsigned lane_load;
+  int unsigned acq_load;
 
   olt_codemem u_codemem (
       .clk_i       (clk),
@@ -90,6 +91,7 @@ module olt_formal_tb
   always_ff @(posedge clk) begin
     if (cycle % 4096 == 0) begin
       lane_load <= (($urandom % 4) == 0) ? 100 : $urandom % 60;
+      acq_load  <= (($urandom % 2) == 0) ? 100 : 3;
     end
   end
 
@@ -108,7 +110,7 @@ module olt_formal_tb
         end
       end
       if (!acq_req.valid || acq_ready) begin
-        acq_req <= code_request(3);
+        acq_req <= code_request(acq_load);
       end
       if (code_csr_req.valid && code_csr_rsp.ready) begin
         code_csr_req.valid <= 1'b0;
@@ -606,6 +608,99 @@ module olt_formal_tb
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Dump queue
+
+  localparam int unsigned DumpBits = $bits(olt_dump_t);
+  localparam int unsigned ReadyGap = 8;
+
+  logic [NumLanes-1:0] dq_lane_valid;
+  logic [SlotWidth-1:0] dq_slot;
+  olt_dump_t [NumLanes-1:0] dq_lane_dump;
+  logic dq_valid;
+  logic dq_ready;
+  olt_dump_t dq_dump;
+  logic dq_overflow;
+
+  olt_dump_queue u_dump_queue (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .lane_valid_i(dq_lane_valid),
+      .lane_slot_i (dq_slot),
+      .lane_dump_i (dq_lane_dump),
+      .dump_valid_o(dq_valid),
+      .dump_ready_i(dq_ready),
+      .dump_o      (dq_dump),
+      .overflow_o  (dq_overflow)
+  );
+
+  // Change the dump load every few thousand cycles, up to all 96 channels at once
+  int unsigned dq_load;
+
+  always_ff @(posedge clk) begin
+    if (cycle % 3000 == 0) begin
+      dq_load <= (($urandom % 3) == 0) ? 100 : $urandom % 20;
+    end
+  end
+
+  // Fill a dump with random fields around its channel and a running count
+  function automatic olt_dump_t random_dump(int unsigned channel, longint unsigned count);
+    logic [DumpBits-1:0] bits;
+    olt_dump_t dump;
+    for (int b = 0; b < DumpBits; b += 32) begin
+      bits[b+:32] = $urandom;
+    end
+    dump = olt_dump_t'(bits);
+    dump.channel = ChannelWidth'(channel);
+    dump.count = count;
+    return dump;
+  endfunction
+
+  // Slots count 0 to 11, a channel dumps only after its last dump was taken, and the loop
+  // engine takes a dump at least every 8 cycles
+  logic [NumLanes-1:0][NumSlots-1:0] dq_pending_q;
+  logic [2:0] dq_idle_q;
+  longint unsigned dq_count_q;
+  int unsigned dq_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dq_slot <= '0;
+      dq_lane_valid <= '0;
+      dq_pending_q <= '0;
+      dq_idle_q <= '0;
+      dq_ready <= 1'b0;
+      dq_count_q <= 0;
+    end else begin
+      logic [SlotWidth-1:0] slot;
+      logic [NumLanes-1:0][NumSlots-1:0] pending;
+      logic [2:0] idle;
+      pending = dq_pending_q;
+      if (dq_valid && dq_ready) begin
+        pending[dq_dump.channel/NumSlots][dq_dump.channel%NumSlots] = 1'b0;
+      end
+      slot = (dq_slot == SlotWidth'(NumSlots - 1)) ? '0 : dq_slot + 1'b1;
+      dq_slot <= slot;
+      for (int l = 0; l < NumLanes; l++) begin
+        dq_lane_valid[l] <= 1'b0;
+        if (!pending[l][slot] && chance(dq_load)) begin
+          dq_lane_valid[l] <= 1'b1;
+          dq_lane_dump[l] <= random_dump(l * NumSlots + int'(slot), dq_count_q + 64'(l));
+          pending[l][slot] = 1'b1;
+        end
+      end
+      dq_count_q <= dq_count_q + NumLanes;
+      dq_pending_q <= pending;
+      idle = (dq_valid && !dq_ready) ? dq_idle_q + 1'b1 : '0;
+      dq_idle_q <= idle;
+      dq_ready <= chance(30) || idle >= 3'(ReadyGap - 2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dq_taken <= dq_taken + 32'(dq_valid && dq_ready);
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Report what the stimulus reached
 
   task automatic report();
@@ -615,6 +710,7 @@ module olt_formal_tb
     $display("tb: ring records placed %0d, dropped %0d, wraps %0d", ring_placed, ring_dropped,
              ring_wraps);
     $display("tb: AXI bursts %0d, beats %0d", axi_bursts, axi_beats);
+    $display("tb: dumps taken %0d", dq_taken);
   endtask
 
 endmodule

@@ -268,3 +268,74 @@ module olt_dfe_requant_sva
                          (sample_i.q) < 0)), clk_i, rst_ni)
 
 endmodule
+
+module olt_dump_queue_sva
+  import olt_pkg::*;
+(
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic      [       NumLanes-1:0] lane_valid_i,
+    input logic      [      SlotWidth-1:0] lane_slot_i,
+    input olt_dump_t [       NumLanes-1:0] lane_dump_i,
+    input logic                            dump_valid_o,
+    input logic                            dump_ready_i,
+    input olt_dump_t                       dump_o
+);
+
+  localparam int unsigned DrainBound = NumChannels * 8 + NumSlots;
+  localparam int unsigned Depth = NumChannels;
+  localparam int unsigned IndexWidth = $clog2(Depth);
+
+  // Every accepted dump in arrival order, lanes of one cycle in lane order
+  olt_dump_t ring_q[Depth];
+  logic [IndexWidth-1:0] head_q;
+  logic [IndexWidth:0] count_q;
+  logic [NumLanes-1:0][NumSlots-1:0] queued_q;
+  longint unsigned arrival_q[Depth];
+  longint unsigned cycle_q;
+  logic take;
+
+  assign take = dump_valid_o && dump_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      count_q <= '0;
+      queued_q <= '0;
+      cycle_q <= 0;
+    end else begin
+      logic [IndexWidth:0] count;
+      logic [IndexWidth-1:0] head;
+      logic [NumLanes-1:0][NumSlots-1:0] queued;
+      count  = count_q;
+      head   = head_q;
+      queued = queued_q;
+      if (take && count != '0) begin
+        queued[dump_o.channel/NumSlots][dump_o.channel%NumSlots] = 1'b0;
+        head  = (head == IndexWidth'(Depth - 1)) ? '0 : head + 1'b1;
+        count = count - 1'b1;
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        if (lane_valid_i[l] && !queued_q[l][lane_slot_i]) begin
+          ring_q[(int'(head)+int'(count))%Depth] <= lane_dump_i[l];
+          arrival_q[(int'(head)+int'(count))%Depth] <= cycle_q;
+          queued[l][lane_slot_i] = 1'b1;
+          count = count + 1'b1;
+        end
+      end
+      cycle_q <= cycle_q + 1;
+      head_q <= head;
+      count_q <= count;
+      queued_q <= queued;
+    end
+  end
+
+  // Nothing made up or duplicated, in arrival order and unchanged
+  `OLT_ASSERT(dq_once_a, take |-> count_q != '0, clk_i, rst_ni)
+  `OLT_ASSERT(dq_order_a, take && count_q != '0 |-> dump_o == ring_q[head_q], clk_i, rst_ni)
+
+  // Nothing lost: the oldest dump leaves within the drain bound of its arrival
+  `OLT_ASSERT(dq_drain_a, count_q != '0 |-> cycle_q - arrival_q[head_q] <= DrainBound, clk_i,
+              rst_ni)
+
+endmodule

@@ -22,6 +22,8 @@ SOURCES = [
     "rtl/dma/olt_dma_pkg.sv",
     "rtl/dma/olt_dma_ring.sv",
     "rtl/dma/olt_dma_axi.sv",
+    "rtl/track/olt_track_pkg.sv",
+    "rtl/track/olt_dump_queue.sv",
     "dv/formal/olt_unit_sva.sv",
     "dv/formal/dma_bind.sv",
     "dv/formal/platform_bind.sv",

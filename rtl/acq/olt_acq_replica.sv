@@ -204,6 +204,38 @@ module olt_acq_replica
 
   assign idle_o = (outstanding_q == '0);
 
+`ifndef SYNTHESIS
+  // Words finished since the last start, and whether the FIFO has been full since then
+  logic [1:0] pops_q;
+  logic primed_q;
+  logic mem_running;
+
+  assign mem_running = state_q == RepRun && code_src_i == CodeMemory && !start_i && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pops_q   <= '0;
+      primed_q <= 1'b0;
+    end else if (start_i || clear_i) begin
+      pops_q   <= '0;
+      primed_q <= 1'b0;
+    end else begin
+      if (pop && pops_q != '1) begin
+        pops_q <= pops_q + 2'd1;
+      end
+      if (fifo_count_q == FifoCountWidth'(ReplicaFifoDepth)) begin
+        primed_q <= 1'b1;
+      end
+    end
+  end
+
+  // The code SRAM grants acquisition at least one cycle in eight, which these rely on
+  `OLT_ASSERT(rep_primed_a,
+              mem_running && pop && pops_q == 2'd2 |-> primed_q
+              || fifo_count_q == FifoCountWidth'(ReplicaFifoDepth), clk_i, rst_ni)
+  `OLT_ASSERT(rep_keeps_up_a, mem_running && primed_q |-> valid_o, clk_i, rst_ni)
+`endif
+
   `OLT_ASSERT_NEVER(fifo_overflow_a,
                     rsp_take && (fifo_count_q == FifoCountWidth'(ReplicaFifoDepth)), clk_i, rst_ni)
   `OLT_ASSERT_NEVER(response_unexpected_a, code_rsp_i.valid && (outstanding_q == '0), clk_i, rst_ni)
