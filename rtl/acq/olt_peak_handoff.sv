@@ -34,6 +34,7 @@ module olt_peak_handoff
     HoRateProduct,
     HoRateSum,
     HoRate,
+    HoRateHigh,
     HoMulStart,
     HoMultiply,
     HoAddLow,
@@ -68,6 +69,8 @@ module olt_peak_handoff
   logic [31:0] high_q;
   logic [RateWidth-1:0] code_rate_q;
   logic [RateWidth-1:0] carr_rate_q;
+  logic code_rate_carry_q;
+  logic carr_rate_carry_q;
   logic [31:0] frac_q;
   logic [31:0] chip_high_q;
   logic [ChipWidth-1:0] chip_q;
@@ -213,6 +216,8 @@ module olt_peak_handoff
       carry_q <= 1'b0;
       code_rate_q <= '0;
       carr_rate_q <= '0;
+      code_rate_carry_q <= 1'b0;
+      carr_rate_carry_q <= 1'b0;
       frac_q <= '0;
       chip_high_q <= '0;
       chip_q <= '0;
@@ -249,9 +254,20 @@ module olt_peak_handoff
           state_q <= HoRate;
         end
 
+        // Base rate plus the Doppler term, in 16-bit halves
         HoRate: begin
-          code_rate_q <= code_rate_cfg_q + code_product_q;
-          carr_rate_q <= carr_rate_cfg_q + carr_product_q;
+          {code_rate_carry_q, code_rate_q[15:0]} <= {1'b0, code_rate_cfg_q[15:0]} +
+              {1'b0, code_product_q[15:0]};
+          {carr_rate_carry_q, carr_rate_q[15:0]} <= {1'b0, carr_rate_cfg_q[15:0]} +
+              {1'b0, carr_product_q[15:0]};
+          state_q <= HoRateHigh;
+        end
+
+        HoRateHigh: begin
+          code_rate_q[RateWidth-1:16] <= code_rate_cfg_q[RateWidth-1:16] +
+              code_product_q[RateWidth-1:16] + (RateWidth - 16)'(code_rate_carry_q);
+          carr_rate_q[RateWidth-1:16] <= carr_rate_cfg_q[RateWidth-1:16] +
+              carr_product_q[RateWidth-1:16] + (RateWidth - 16)'(carr_rate_carry_q);
           state_q <= HoMulStart;
         end
 
