@@ -39,15 +39,36 @@ with an arithmetic shift, and with no rounding term when ``SHIFT`` is 0.
 for GPS C/A with no Doppler). It must be at least 2\ :sup:`24`, so that an
 output sample never sums more than 256 front-end samples.
 
-A capture starts with the first output sample whose index ``h`` is 0 after
-the engine asks for it, and stores ``K x T`` consecutive output samples at
-snapshot indices 0 to ``K x T - 1``, where ``T = COH_LEN x 2L`` is the
-coherent length in samples and ``K = floor(20,480 / T)`` is the number of
-whole coherent periods that fit. The engine records the sample count
-``C0`` of the first frame added to snapshot sample 0 and the fraction
-``F0`` (``phi`` before that frame's advance). Every capture therefore
-starts on a code-period boundary of the same resampled time line, and
-snapshot index ``k`` lies ``k`` half-chips after ``C0`` on that line.
+A capture stores ``K x T`` consecutive output samples at snapshot indices 0
+to ``K x T - 1``, where ``T = COH_LEN x 2L`` is the coherent length in
+samples and ``K = floor(20,480 / T)`` is the number of whole coherent
+periods that fit. It starts with an output sample whose index ``h`` is 0.
+The engine records the sample count ``C0`` of the first frame added to
+snapshot sample 0 and the fraction ``F0`` (``phi`` before that frame's
+advance). Every capture therefore starts on a code-period boundary of the
+same resampled time line, and snapshot index ``k`` lies ``k`` half-chips
+after ``C0`` on that line.
+
+The frame that starts each capture is fixed as follows, so that you can
+tell which samples a search used:
+
+* The first capture of a search starts with the first output sample of
+  index 0 whose first frame reaches the front end (its ``raw_valid`` cycle)
+  in the cycle in which the ``CMD.START`` write completes or later. This is
+  the rule of a front-end register write (see `Front end`_). An output
+  sample that is already open when the command completes is never part of
+  the capture, even when its index is 0, so no sample of a capture is older
+  than the command.
+* Every later capture of the same run (multi-capture dwells and their
+  refinement) starts with the first output sample of index 0 whose first
+  frame is at least 4,096 frames after the frame that closed the last
+  sample of the capture before it. The gap covers the replay of one
+  capture, so the spacing of the captures does not depend on how long the
+  replay takes. For a 1 ms code the next capture therefore starts one code
+  period after the previous one ends.
+* The first capture of the second run of a BOC search starts with the first
+  output sample of index 0 that opens after the quarter-chip step, which
+  follows the end of the first run (see `BOC searches`_).
 
 Search grid
 ~~~~~~~~~~~
@@ -155,7 +176,11 @@ a quarter chip from the output boundaries loses up to 12 dB. A search with
 ``BOC`` set therefore runs twice. The first run is a complete search
 (grid, floor and refinement). The resampler then takes one quarter-chip
 step (2\ :sup:`31` added in one advance), and the second run repeats the
-search on new captures. The result of the run with the larger refined peak
+search on new captures. The step stays in the resampler's time line
+after the search, so every later search runs on the stepped line. The
+length of the first run is not specified, so you can only bound the
+second run's first capture: it lies on the stepped line after the last
+capture of the first run and ends before ``DONE``. The result of the run with the larger refined peak
 0 magnitude is kept whole (peaks, floor, capture count and fraction), the
 first run on a tie. ``STATUS.RUN`` says which one. The worst loss is then
 that of an eighth of a chip, about 4 dB. A BOC search takes more than

@@ -52,6 +52,7 @@ AcqResampler::Output AcqResampler::step(uint64_t count, const Sample& sample, co
     out.sample.i = requantize(sum_i_);
     out.sample.q = requantize(sum_q_);
     out.first_count = first_count_;
+    out.last_count = count;
     out.first_frac = first_frac_;
     index_ = (index_ + carries) % config.half_chips();
     open_ = false;
@@ -62,13 +63,38 @@ AcqResampler::Output AcqResampler::step(uint64_t count, const Sample& sample, co
 bool AcqCaptureBuilder::add(const AcqResampler::Output& out) {
   if (!out.valid || capture_.samples.size() >= length_) return capture_.samples.size() >= length_;
   if (!started_) {
-    if (out.index != 0) return false;
+    if (out.index != 0 || out.first_count < first_frame_) return false;
     started_ = true;
     capture_.count = out.first_count;
     capture_.frac = out.first_frac;
   }
   capture_.samples.push_back(out.sample);
+  capture_.last = out.last_count;
   return capture_.samples.size() >= length_;
+}
+
+int acq_run_captures(const AcqConfig& config) {
+  int per_capture = config.periods_per_capture();
+  if (config.ncoh <= per_capture) return 1;
+  int passes = (config.half_chips() + 1023) / 1024;
+  int per_dwell = (config.ncoh + per_capture - 1) / per_capture;
+  return (passes * config.num_bins + 5) * per_dwell;
+}
+
+std::vector<AcqCapture> acq_take_captures(const AcqConfig& config, const std::vector<AcqResampler::Output>& outputs,
+                                          uint64_t first_frame) {
+  std::vector<AcqCapture> captures;
+  int wanted = acq_run_captures(config);
+  size_t next = 0;
+  while (int(captures.size()) < wanted) {
+    AcqCaptureBuilder builder(config, first_frame);
+    bool complete = false;
+    for (; next < outputs.size() && !complete; ++next) complete = builder.add(outputs[next]);
+    if (!complete) break;
+    captures.push_back(builder.capture());
+    first_frame = builder.capture().last + kAcqCaptureGap;
+  }
+  return captures;
 }
 
 // Grid
@@ -101,29 +127,35 @@ std::vector<int8_t> acq_replica(const AcqConfig& config, const CodeMemory* memor
   return replica;
 }
 
-std::vector<uint32_t> acq_pass(const AcqConfig& config, const std::vector<int8_t>& replica, const AcqCapture& capture,
-                               int pass, int u) {
+std::vector<uint32_t> acq_pass_captures(const AcqConfig& config, const std::vector<int8_t>& replica,
+                                        const std::vector<const AcqCapture*>& captures, int pass, int u) {
   const int period = config.coherent_samples();
   const int span = 2 * config.code_len;
-  const size_t needed = size_t(config.ncoh) * size_t(period);
-  if (capture.samples.size() < needed) throw std::invalid_argument("capture shorter than the dwell");
-
-  // Wipe off the bin's carrier from phase zero at snapshot sample 0
   uint32_t rate = static_cast<uint32_t>(config.bin_centre) +
                   static_cast<uint32_t>((static_cast<int64_t>(u) * config.bin_step) >> 1);
-  std::vector<int32_t> z_i(needed);
-  std::vector<int32_t> z_q(needed);
-  uint32_t theta = 0;
-  for (size_t k = 0; k < needed; ++k) {
-    Sample s;
-    s.i = capture.samples[k].i;
-    s.q = capture.samples[k].q;
-    int y_i, y_q;
-    mix(s, theta, &y_i, &y_q);
-    z_i[k] = y_i;
-    z_q[k] = y_q;
-    theta += rate;
+
+  // Wipe off the bin's carrier from phase zero at snapshot sample 0 of each capture
+  std::vector<int32_t> z_i;
+  std::vector<int32_t> z_q;
+  std::vector<int64_t> period_base;
+  for (const AcqCapture* capture : captures) {
+    size_t periods = std::min<size_t>(capture->samples.size() / size_t(period), size_t(config.ncoh) - period_base.size());
+    size_t offset = z_i.size();
+    uint32_t theta = 0;
+    for (size_t k = 0; k < periods * size_t(period); ++k) {
+      Sample s;
+      s.i = capture->samples[k].i;
+      s.q = capture->samples[k].q;
+      int y_i, y_q;
+      mix(s, theta, &y_i, &y_q);
+      z_i.push_back(y_i);
+      z_q.push_back(y_q);
+      theta += rate;
+    }
+    for (size_t m = 0; m < periods; ++m) period_base.push_back(int64_t(offset + m * size_t(period)));
+    if (int(period_base.size()) == config.ncoh) break;
   }
+  if (int(period_base.size()) < config.ncoh) throw std::invalid_argument("captures shorter than the dwell");
 
   // Repeat the replica so a period reads it without a modulo
   std::vector<int8_t> extended(span + period);
@@ -134,8 +166,9 @@ std::vector<uint32_t> acq_pass(const AcqConfig& config, const std::vector<int8_t
     int64_t p = 1024LL * pass + c;
     uint64_t total = 0;
     for (int m = 0; m < config.ncoh; ++m) {
-      int64_t base = int64_t(m) * period;
-      int64_t start = ((base - p) % span + span) % span;
+      // A period is whole code periods long, so its replica starts at -p whatever its place
+      int64_t base = period_base[m];
+      int64_t start = ((-p) % span + span) % span;
       const int8_t* r = extended.data() + start;
       const int32_t* zi = z_i.data() + base;
       const int32_t* zq = z_q.data() + base;
@@ -152,6 +185,11 @@ std::vector<uint32_t> acq_pass(const AcqConfig& config, const std::vector<int8_t
     sums[c] = static_cast<uint32_t>(total);
   }
   return sums;
+}
+
+std::vector<uint32_t> acq_pass(const AcqConfig& config, const std::vector<int8_t>& replica, const AcqCapture& capture,
+                               int pass, int u) {
+  return acq_pass_captures(config, replica, {&capture}, pass, u);
 }
 
 bool acq_near(const AcqConfig& config, const AcqPeak& a, const AcqPeak& b) {
@@ -174,10 +212,24 @@ void acq_insert(const AcqConfig& config, std::vector<AcqPeak>* list, const AcqPe
 }
 
 AcqResult acq_search(const AcqConfig& config, const AcqCapture& capture, const CodeMemory* memory) {
+  if (acq_run_captures(config) != 1) throw std::logic_error("a multi-capture dwell needs acq_search_run");
+  return acq_search_run(config, {capture}, memory);
+}
+
+AcqResult acq_search_run(const AcqConfig& config, const std::vector<AcqCapture>& captures, const CodeMemory* memory) {
   if (config.refused()) throw std::invalid_argument("search configuration is refused");
-  if (config.ncoh > config.periods_per_capture()) {
-    throw std::logic_error("dwells over several captures are not modelled");
-  }
+  int wanted = acq_run_captures(config);
+  if (int(captures.size()) != wanted) throw std::invalid_argument("wrong number of captures for the run");
+  bool multi = config.ncoh > config.periods_per_capture();
+  int per_dwell = multi ? (config.ncoh + config.periods_per_capture() - 1) / config.periods_per_capture() : 1;
+  size_t next = 0;
+  auto dwell_captures = [&]() {
+    std::vector<const AcqCapture*> list;
+    if (!multi) return std::vector<const AcqCapture*>{&captures[0]};
+    for (int k = 0; k < per_dwell; ++k) list.push_back(&captures[next++]);
+    return list;
+  };
+
   std::vector<int8_t> replica = acq_replica(config, memory);
   const int span = 2 * config.code_len;
   const int passes = (span + 1023) / 1024;
@@ -188,7 +240,7 @@ AcqResult acq_search(const AcqConfig& config, const AcqCapture& capture, const C
   for (int pass = 0; pass < passes; ++pass) {
     for (int b = 0; b < config.num_bins; ++b) {
       int u = 2 * b - (config.num_bins - 1);
-      std::vector<uint32_t> sums = acq_pass(config, replica, capture, pass, u);
+      std::vector<uint32_t> sums = acq_pass_captures(config, replica, dwell_captures(), pass, u);
       for (int c = 0; c < 1024; ++c) {
         uint32_t p = static_cast<uint32_t>(1024 * pass + c);
         if (p >= uint32_t(span)) continue;
@@ -205,29 +257,35 @@ AcqResult acq_search(const AcqConfig& config, const AcqCapture& capture, const C
   unsigned __int128 recip = (static_cast<unsigned __int128>(1) << 40) / (uint64_t(span) * config.num_bins);
   unsigned __int128 floor = (static_cast<unsigned __int128>(total) * recip) >> 40;
   result.floor = floor > 0xFFFFFFFFu ? 0xFFFFFFFFu : static_cast<uint32_t>(floor);
-  result.capture_count = capture.count;
-  result.capture_frac = capture.frac;
+  result.capture_count = captures[0].count;
+  result.capture_frac = captures[0].frac;
+  if (result.peaks.empty()) return result;
 
-  // Refine peak 0 at the half steps either side
-  if (!result.peaks.empty()) {
-    AcqPeak grid_peak = result.peaks[0];
-    int pass = static_cast<int>(grid_peak.p / 1024);
-    for (int du : {-1, 1}) {
-      int u = grid_peak.u + du;
-      std::vector<uint32_t> sums = acq_pass(config, replica, capture, pass, u);
-      int best = -1;
-      for (int c = 0; c < 1024; ++c) {
-        if (1024 * pass + c >= span) break;
-        if (best < 0 || sums[c] > sums[best]) best = c;
-      }
-      if (best >= 0 && sums[best] > result.peaks[0].mag) {
-        result.peaks[0].p = static_cast<uint32_t>(1024 * pass + best);
-        result.peaks[0].u = u;
-        result.peaks[0].mag = sums[best];
-      }
+  // Refine peak 0: half steps on the same capture, or five fresh replays after a multi-capture grid
+  AcqPeak grid_peak = result.peaks[0];
+  int pass = static_cast<int>(grid_peak.p / 1024);
+  std::vector<int> steps = multi ? std::vector<int>{-2, -1, 0, 1, 2} : std::vector<int>{-1, 1};
+  bool first = true;
+  for (int du : steps) {
+    int u = grid_peak.u + du;
+    size_t first_capture = multi ? next : 0;
+    std::vector<uint32_t> sums = acq_pass_captures(config, replica, dwell_captures(), pass, u);
+    int best = -1;
+    for (int c = 0; c < 1024; ++c) {
+      if (1024 * pass + c >= span) break;
+      if (best < 0 || sums[c] > sums[best]) best = c;
     }
-    result.detect = uint64_t(result.peaks[0].mag) * 16 >= uint64_t(config.thresh) * result.floor;
+    if (best < 0) continue;
+    if ((multi && first) || sums[best] > result.peaks[0].mag) {
+      result.peaks[0].p = static_cast<uint32_t>(1024 * pass + best);
+      result.peaks[0].u = u;
+      result.peaks[0].mag = sums[best];
+      result.capture_count = captures[first_capture].count;
+      result.capture_frac = captures[first_capture].frac;
+    }
+    first = false;
   }
+  result.detect = uint64_t(result.peaks[0].mag) * 16 >= uint64_t(config.thresh) * result.floor;
   return result;
 }
 

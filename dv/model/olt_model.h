@@ -733,6 +733,7 @@ class AcqResampler {
     int index = 0;           // half-chip index h
     AcqSample sample;
     uint64_t first_count = 0;  // first frame added
+    uint64_t last_count = 0;   // frame that closed it
     uint32_t first_frac = 0;   // phi before that frame's advance
   };
   // One frame; returns the output sample that this frame closed, if any
@@ -753,21 +754,33 @@ class AcqResampler {
 struct AcqCapture {
   uint64_t count = 0;  // C0
   uint32_t frac = 0;   // F0
+  uint64_t last = 0;   // frame that closed the last sample
   std::vector<AcqSample> samples;
 };
 
-// Collects K x T output samples from the first index-0 output sample on
+// Frames between the last frame of a capture and the first of the next one of the same run
+constexpr uint64_t kAcqCaptureGap = 4096;
+
+// Collects K x T output samples from the first index-0 output sample that opens at or after first_frame
 class AcqCaptureBuilder {
  public:
-  explicit AcqCaptureBuilder(const AcqConfig& config) : length_(config.periods_per_capture() * config.coherent_samples()) {}
+  explicit AcqCaptureBuilder(const AcqConfig& config, uint64_t first_frame = 0)
+      : length_(config.periods_per_capture() * config.coherent_samples()), first_frame_(first_frame) {}
   bool add(const AcqResampler::Output& out);  // true when the capture is complete
   const AcqCapture& capture() const { return capture_; }
 
  private:
   size_t length_;
+  uint64_t first_frame_;
   bool started_ = false;
   AcqCapture capture_;
 };
+
+// Captures one run takes: one, or ceil(NCOH / K) per (pass, bin) and per refinement frequency
+int acq_run_captures(const AcqConfig& config);
+// Captures of one run from the output samples of one resampler time line, by the capture rules
+std::vector<AcqCapture> acq_take_captures(const AcqConfig& config, const std::vector<AcqResampler::Output>& outputs,
+                                          uint64_t first_frame);
 
 struct AcqPeak {
   uint32_t p = 0;
@@ -791,8 +804,13 @@ std::vector<uint32_t> acq_pass(const AcqConfig& config, const std::vector<int8_t
                                int pass, int u);
 bool acq_near(const AcqConfig& config, const AcqPeak& a, const AcqPeak& b);
 void acq_insert(const AcqConfig& config, std::vector<AcqPeak>* list, const AcqPeak& cell);
+// Non-coherent sums over the first NCOH periods of several captures in order
+std::vector<uint32_t> acq_pass_captures(const AcqConfig& config, const std::vector<int8_t>& replica,
+                                        const std::vector<const AcqCapture*>& captures, int pass, int u);
 // One search run on one capture (NCOH no larger than the periods of a capture)
 AcqResult acq_search(const AcqConfig& config, const AcqCapture& capture, const CodeMemory* memory);
+// One search run on the captures of acq_run_captures, single or multi-capture
+AcqResult acq_search_run(const AcqConfig& config, const std::vector<AcqCapture>& captures, const CodeMemory* memory);
 // BOC searches keep the run with the larger refined peak 0, the first on a tie
 const AcqResult& acq_pick_run(const AcqResult& first, const AcqResult& second, int* run);
 

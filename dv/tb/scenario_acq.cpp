@@ -4,8 +4,12 @@
 
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <set>
 #include <sstream>
+#include <string>
+
+#include <unistd.h>
 
 #include "regmap.h"
 
@@ -59,6 +63,7 @@ AcqSearch ca_search(int prn) {
 
 AcqBench::AcqBench(Harness& harness, const AcqSearch& capture)
     : harness_(harness), capture_(capture), search_(capture), front_end_(capture.config.band ? 1 : 0) {
+  stepped_.quarter_step();
   harness_.frame_listeners.push_back([this](const SampleSource::Frame& frame) { observe(frame); });
 }
 
@@ -69,8 +74,12 @@ void AcqBench::observe(const SampleSource::Frame& frame) {
   }
   int band = capture_.config.band ? 1 : 0;
   Sample sample = front_end_.process(frame.raw[band], frame.present[band], frame.count);
+  front_end_samples_.push_back(int8_t(sample.i));
+  front_end_samples_.push_back(int8_t(sample.q));
   AcqResampler::Output out = resampler_.step(frame.count, sample, capture_.config);
   if (recording_ && out.valid) outputs_.push_back(out);
+  AcqResampler::Output stepped = stepped_.step(frame.count, sample, capture_.config);
+  if (recording_ && stepped.valid) stepped_outputs_.push_back(stepped);
   next_frame_ = frame.count + 1;
 }
 
@@ -129,24 +138,61 @@ void AcqBench::write_search(const AcqSearch& search) {
   for (int k = 0; k < 6; k++) apb.write(0x54C + 4 * k, words[0x4C / 4 + k]);
 }
 
-void AcqBench::start(const AcqSearch& search) {
+uint64_t AcqBench::next_period_start(uint64_t frame) const {
+  AcqResampler ahead = resampler_;
+  for (uint64_t count = next_frame_;; count++) {
+    AcqResampler::Output out = ahead.step(count, Sample{}, capture_.config);
+    if (out.valid && out.index == 0 && out.first_count >= frame) return out.first_count;
+  }
+}
+
+void AcqBench::start(const AcqSearch& search, uint64_t done_at) {
   write_search(search);
+  int access = 0;
+  if (done_at) {
+    ApbResult calibration = harness_.apb.transfer(true, kAcqCfg, cfg_word(search.config));
+    access = int(calibration.done_cycle - calibration.setup_cycle);
+    if (harness_.env.cycle() + access + 1 >= done_at) harness_.log.error("acquisition bench: command time already past");
+  }
 
   // Keep the outputs from shortly before the command on
-  std::vector<AcqResampler::Output> kept;
   uint64_t now = harness_.current_frame();
-  for (const AcqResampler::Output& out : outputs_) {
-    if (out.first_count + 2000 >= now) kept.push_back(out);
-  }
-  outputs_.swap(kept);
+  auto prune = [now](std::vector<AcqResampler::Output>& outputs) {
+    std::vector<AcqResampler::Output> kept;
+    for (const AcqResampler::Output& out : outputs) {
+      if (out.first_count + 2000 >= now) kept.push_back(out);
+    }
+    outputs.swap(kept);
+  };
+  prune(outputs_);
+  prune(stepped_outputs_);
   recording_ = true;
+  if (search.config.boc && !stepped_valid_) harness_.log.error("acquisition bench: one BOC search per test");
 
-  ApbResult result = harness_.apb.transfer(true, kAcqCmd, 1);
+  ApbResult result;
+  if (done_at) {
+    while (harness_.env.cycle() < done_at - access) harness_.env.run(1);
+    harness_.apb.start(true, kAcqCmd, 1);
+    while (harness_.apb.busy()) harness_.env.tick();
+    result = harness_.apb.result();
+    if (result.done_cycle != done_at) {
+      harness_.log.error("CMD.START completed in cycle %llu, aimed at %llu", (unsigned long long)result.done_cycle,
+                         (unsigned long long)done_at);
+    }
+  } else {
+    result = harness_.apb.transfer(true, kAcqCmd, 1);
+  }
   if (result.slverr) harness_.log.error("CMD.START got PSLVERR");
   start_frame_ = harness_.current_frame();
-  harness_.log.info("search started at frame %llu: L %d, %d bins, %d x %d periods, HO_EN %d",
-                    (unsigned long long)start_frame_, search.config.code_len, search.config.num_bins,
-                    search.config.coh_len, search.config.ncoh, search.config.handoff);
+
+  // The command applies from the first frame whose raw sample reaches the front end at or after its completion
+  static Block timing;
+  timing.set_frame0_cycle(harness_.frame0_cycle());
+  command_frame_ = timing.front_end_frame(result.done_cycle);
+  harness_.log.info("search started at frame %llu (command frame %llu): L %d, %d bins, %d x %d periods, BOC %d, HO_EN %d",
+                    (unsigned long long)start_frame_, (unsigned long long)command_frame_, search.config.code_len,
+                    search.config.num_bins, search.config.coh_len, search.config.ncoh, search.config.boc,
+                    search.config.handoff);
 }
 
 AcqOutcome AcqBench::wait(uint64_t max_cycles) {
@@ -184,46 +230,28 @@ void AcqBench::check(AcqOutcome& outcome) {
     return;
   }
 
-  // Capture start on the model's time line
+  // Captures of the first run from the command on, by the capture rules
+  uint64_t done_frame = (outcome.done_cycle - harness_.frame0_cycle()) / 12;
+  std::vector<AcqCapture> first = acq_take_captures(config, outputs_, command_frame_);
+  if (int(first.size()) != acq_run_captures(config) || first.back().last > done_frame) {
+    harness_.log.error("search done before the model's %d captures were complete", acq_run_captures(config));
+    return;
+  }
+  harness_.log.info("model capture at frame %llu fraction 0x%08x, %llu frames after the command frame, %zu capture(s)",
+                    (unsigned long long)first[0].count, first[0].frac,
+                    (unsigned long long)(first[0].count - command_frame_), first.size());
+
+  // Model search, and for BOC the second run on each capture it may have used
+  uint32_t design_run = (outcome.status >> 7) & 1;
   uint64_t c0 = apb.read(kCaptureCountLo);
   c0 |= uint64_t(apb.read(kCaptureCountHi)) << 32;
   uint32_t f0 = apb.read(kCaptureFrac);
-  size_t first = outputs_.size();
-  int boundaries = 0;
-  for (size_t k = 0; k < outputs_.size(); k++) {
-    if (outputs_[k].index != 0) continue;
-    if (outputs_[k].first_count == c0) {
-      first = k;
-      break;
-    }
-    if (outputs_[k].first_count >= start_frame_) boundaries++;
-  }
-  if (first == outputs_.size()) {
-    harness_.log.error("CAPTURE_COUNT %llu is not a code-period boundary of the model's resampler",
-                       (unsigned long long)c0);
-    return;
-  }
-  harness_.log.info("capture at frame %llu, %d period boundaries after the command", (unsigned long long)c0,
-                    boundaries);
-  // The capture's first output sample may have opened before the command, but must close after it
-  if (first + 1 < outputs_.size() && outputs_[first + 1].first_count <= start_frame_) {
-    harness_.log.error("capture's first output sample closed at frame %llu, before the command at %llu",
-                       (unsigned long long)(outputs_[first + 1].first_count - 1), (unsigned long long)start_frame_);
-  }
-  if (outputs_[first].first_frac != f0) {
-    harness_.log.error("CAPTURE_FRAC 0x%08x, model 0x%08x", f0, outputs_[first].first_frac);
-  }
-  AcqCaptureBuilder builder(config);
-  bool complete = false;
-  for (size_t k = first; k < outputs_.size() && !complete; k++) complete = builder.add(outputs_[k]);
-  if (!complete) {
-    harness_.log.error("search done before the model's capture was complete");
-    return;
-  }
-
-  // Model search
   try {
-    outcome.model = acq_search(config, builder.capture(), &harness_.code_memory);
+    AcqResult run0 = acq_search_run(config, first, &harness_.code_memory);
+    outcome.model = run0;
+    outcome.captures = first;
+    outcome.model_run = 0;
+    if (config.boc) check_boc_runs(outcome, run0, first.back().last, done_frame, design_run, c0);
     outcome.model_valid = true;
   } catch (const std::exception& error) {
     harness_.log.error("model search: %s", error.what());
@@ -231,8 +259,12 @@ void AcqBench::check(AcqOutcome& outcome) {
   }
   const AcqResult& model = outcome.model;
   expect_eq(harness_, (outcome.status >> 4) & 1, model.detect, "STATUS.DETECT");
-  expect_eq(harness_, (outcome.status >> 7) & 1, 0, "STATUS.RUN");
+  expect_eq(harness_, design_run, outcome.model_run, "STATUS.RUN");
   expect_eq(harness_, apb.read(kNoiseFloor), model.floor, "NOISE_FLOOR");
+  if (c0 != model.capture_count || f0 != model.capture_frac) {
+    harness_.log.error("CAPTURE_COUNT %llu CAPTURE_FRAC 0x%08x, model %llu 0x%08x", (unsigned long long)c0, f0,
+                       (unsigned long long)model.capture_count, model.capture_frac);
+  }
   for (int k = 0; k < 4; k++) {
     AcqPeak want;
     if (k < int(model.peaks.size())) want = model.peaks[k];
@@ -257,6 +289,120 @@ void AcqBench::check(AcqOutcome& outcome) {
   bool handoff_expected = config.handoff && model.detect;
   expect_eq(harness_, (outcome.status >> 5) & 1, handoff_expected, "STATUS.HO_DONE");
   if (handoff_expected && (outcome.status & (1u << 6))) check_handoff(outcome);
+}
+
+// The second run's capture follows the end of the first run, whose length the specification leaves free, so every
+// index-0 output sample of the stepped time line whose captures end before done is a candidate
+void AcqBench::check_boc_runs(AcqOutcome& outcome, const AcqResult& run0, uint64_t run0_last, uint64_t done_frame,
+                              uint32_t design_run, uint64_t design_count) {
+  const AcqConfig& config = search_.config;
+  struct Candidate {
+    std::vector<AcqCapture> captures;
+    AcqResult result;
+  };
+  std::vector<Candidate> candidates;
+  for (const AcqResampler::Output& out : stepped_outputs_) {
+    if (out.index != 0 || out.first_count <= run0_last) continue;
+    std::vector<AcqCapture> captures = acq_take_captures(config, stepped_outputs_, out.first_count);
+    if (int(captures.size()) != acq_run_captures(config) || captures.back().last > done_frame) break;
+    AcqResult result = acq_search_run(config, captures, &harness_.code_memory);
+    candidates.push_back({captures, result});
+  }
+
+  // Swap the lines: the design's resampler keeps the quarter-chip step
+  std::swap(resampler_, stepped_);
+  std::swap(outputs_, stepped_outputs_);
+  stepped_valid_ = false;
+
+  uint32_t mag0 = run0.peaks.empty() ? 0 : run0.peaks[0].mag;
+  harness_.log.info("BOC: run 0 peak 0 N %u, %zu second-run captures possible before done", mag0, candidates.size());
+  if (candidates.empty()) {
+    harness_.log.error("BOC: no second-run capture fits between the first run's capture and done");
+    return;
+  }
+  int beating = 0;
+  for (const Candidate& candidate : candidates) {
+    uint32_t mag1 = candidate.result.peaks.empty() ? 0 : candidate.result.peaks[0].mag;
+    beating += mag1 > mag0;
+  }
+  if (design_run == 0) {
+    if (beating) {
+      harness_.log.error("BOC: the design kept run 0, but run 1 beats it on %d of %zu possible captures", beating,
+                         candidates.size());
+    }
+    return;
+  }
+  for (size_t k = 0; k < candidates.size(); k++) {
+    if (candidates[k].result.capture_count != design_count) continue;
+    uint32_t mag1 = candidates[k].result.peaks.empty() ? 0 : candidates[k].result.peaks[0].mag;
+    if (mag1 <= mag0) harness_.log.error("BOC: the design kept run 1 with N %u, run 0 has %u", mag1, mag0);
+    harness_.log.info("BOC: run 1 capture at frame %llu, possible capture %zu of %zu",
+                      (unsigned long long)candidates[k].captures[0].count, k + 1, candidates.size());
+    outcome.model = candidates[k].result;
+    outcome.captures = candidates[k].captures;
+    outcome.model_run = 1;
+    return;
+  }
+  harness_.log.error("BOC: CAPTURE_COUNT %llu does not start a second-run capture of the model's stepped time line",
+                     (unsigned long long)design_count);
+}
+
+void AcqBench::numpy_check(const AcqOutcome& outcome, const std::vector<uint8_t>& chips) {
+  if (!outcome.model_valid) {
+    harness_.log.error("NumPy check: no model result to take the captures from");
+    return;
+  }
+  const AcqConfig& config = search_.config;
+  ApbDriver& apb = harness_.apb;
+  std::string stem = "build/sim/acq_numpy_" + std::to_string(getpid());
+  std::string samples_path = stem + ".bin";
+  std::string params_path = stem + ".txt";
+
+  // Front-end samples from frame 0, as int8 I/Q pairs
+  FILE* samples = std::fopen(samples_path.c_str(), "wb");
+  if (!samples) {
+    harness_.log.error("NumPy check: cannot write %s", samples_path.c_str());
+    return;
+  }
+  std::fwrite(front_end_samples_.data(), 1, front_end_samples_.size(), samples);
+  std::fclose(samples);
+
+  // Search settings, the kept run's captures and the result registers
+  FILE* params = std::fopen(params_path.c_str(), "w");
+  if (!params) {
+    harness_.log.error("NumPy check: cannot write %s", params_path.c_str());
+    return;
+  }
+  std::fprintf(params, "samples %s\n", samples_path.c_str());
+  std::fprintf(params, "search %d %d %d %d %d %d %d %d %d %u %d %u\n", config.code_len, config.boc, config.coh_len,
+               config.ncoh, config.num_bins, config.bin_centre, config.bin_step, config.excl, config.shift,
+               config.resample_rate, config.prewipe_rate, config.thresh);
+  std::fprintf(params, "chips ");
+  for (uint8_t chip : chips) std::fputc(chip ? '1' : '0', params);
+  std::fprintf(params, "\n");
+  for (const AcqCapture& capture : outcome.captures) {
+    std::fprintf(params, "capture %llu %u\n", (unsigned long long)capture.count, capture.frac);
+  }
+  uint32_t status = apb.read(kAcqStatus);
+  uint64_t count = apb.read(kCaptureCountLo) | uint64_t(apb.read(kCaptureCountHi)) << 32;
+  std::fprintf(params, "result %u %u %llu %u\n", (status >> 4) & 1, apb.read(kNoiseFloor), (unsigned long long)count,
+               apb.read(kCaptureFrac));
+  for (int k = 0; k < 4; k++) {
+    uint32_t pos = apb.read(kPeakBase + 0x10 * k);
+    std::fprintf(params, "peak %u %u %d %u\n", pos & 0x7FFF, (pos >> 16) & 0x7F,
+                 int32_t(apb.read(kPeakBase + 0x10 * k + 4)), apb.read(kPeakBase + 0x10 * k + 8));
+  }
+  std::fclose(params);
+
+  // The harness runs from the repository root unless OLT_ROOT names it
+  const char* root = std::getenv("OLT_ROOT");
+  std::string command = std::string("python3 ") + (root ? root : ".") + "/dv/tb/acq_grid.py " + params_path;
+  std::printf("running %s\n", command.c_str());
+  std::fflush(stdout);
+  int result = std::system(command.c_str());
+  if (result != 0) harness_.log.error("NumPy grid check failed (exit status %d)", result);
+  std::remove(samples_path.c_str());
+  std::remove(params_path.c_str());
 }
 
 void AcqBench::check_handoff(AcqOutcome& outcome) {

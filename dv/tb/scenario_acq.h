@@ -25,6 +25,8 @@ struct AcqOutcome {
   bool done = false;
   olt_model::AcqResult model;
   bool model_valid = false;
+  int model_run = 0;
+  std::vector<olt_model::AcqCapture> captures;  // the kept run's
   int channel = -1;
   olt_model::Descriptor descriptor;
   uint64_t done_cycle = 0;
@@ -40,13 +42,22 @@ class AcqBench {
 
   // Grid, detection and hand-off registers; refused while a search is busy
   void write_search(const AcqSearch& search);
-  void start(const AcqSearch& search);
+  // Start a search; with done_at set, the CMD.START write completes in that cycle
+  void start(const AcqSearch& search, uint64_t done_at = 0);
+  // First frame at or after `frame` that opens an index-0 output sample of the design's time line
+  uint64_t next_period_start(uint64_t frame) const;
+  // Cycle in which a frame's raw sample reaches the front end
+  uint64_t raw_valid_cycle(uint64_t frame) const { return harness_.frame0_cycle() + 12 * frame + 12; }
   AcqOutcome wait(uint64_t max_cycles);
 
   // Compare the result registers and the hand-off with the model
   void check(AcqOutcome& outcome);
 
+  // Grid of the kept run computed again by NumPy FFT correlation, against the result registers
+  void numpy_check(const AcqOutcome& outcome, const std::vector<uint8_t>& chips);
+
   uint64_t start_frame() const { return start_frame_; }
+  uint64_t command_frame() const { return command_frame_; }
   uint32_t bin_step_word(const AcqSearch& search) const;
 
  private:
@@ -54,13 +65,21 @@ class AcqBench {
   AcqSearch capture_;
   AcqSearch search_;
   olt_model::FrontEnd front_end_;
+  // The design's time line and the same line after one quarter-chip step
   olt_model::AcqResampler resampler_;
+  olt_model::AcqResampler stepped_;
+  bool stepped_valid_ = true;
   uint64_t next_frame_ = 0;
   bool recording_ = false;
   std::vector<olt_model::AcqResampler::Output> outputs_;
+  std::vector<olt_model::AcqResampler::Output> stepped_outputs_;
+  std::vector<int8_t> front_end_samples_;
   uint64_t start_frame_ = 0;
+  uint64_t command_frame_ = 0;
 
   void observe(const SampleSource::Frame& frame);
+  void check_boc_runs(AcqOutcome& outcome, const olt_model::AcqResult& run0, uint64_t run0_last, uint64_t done_frame,
+                      uint32_t design_run, uint64_t design_count);
   void check_handoff(AcqOutcome& outcome);
 };
 

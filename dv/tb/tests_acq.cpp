@@ -25,13 +25,15 @@ constexpr uint32_t kIrqAcqDone = 1u << 7;
 constexpr uint32_t kIrqHandoffFail = 1u << 8;
 
 // A 511-chip memory code at 10.23 Mcps on band 0, so that one capture takes 1 ms
-int add_short_code(Harness& harness, uint64_t seed, double doppler, double cn0, double phase) {
+int add_short_code(Harness& harness, uint64_t seed, double doppler, double cn0, double phase, int length = kShortLength,
+                   double chip_rate = kShortRate, bool boc = false) {
   SatelliteConfig sat;
   sat.id = int(seed);
   sat.band = 0;
   sat.kind = CodeKind::kMemory;
-  sat.code_len = kShortLength;
-  sat.chip_rate = kShortRate;
+  sat.code_len = length;
+  sat.chip_rate = chip_rate;
+  sat.boc = boc;
   sat.memory_seed = seed;
   sat.cn0_dbhz = cn0;
   sat.doppler_hz = doppler;
@@ -316,6 +318,117 @@ void test_busy(Harness& harness, const RunOptions& options) {
   expect_eq(harness, status & (kStatusBusy | kStatusError | 2), kStatusBusy, "BUSY alone after an accepted start");
 }
 
+// A fast memory code on band 0: its captures take about half the frames of a 10.23 Mcps code
+AcqSearch fast_search(int slot, int length, double chip_rate) {
+  AcqSearch search = short_search(slot);
+  search.config.code_len = uint16_t(length);
+  search.config.resample_rate = rate_word(2.0 * chip_rate / kSampleRate);
+  search.chip_rate = chip_rate;
+  return search;
+}
+
+// CMD.START completing in the raw-sample cycle of a period's first frame, one cycle later and mid-sample
+void test_capture_start(Harness& harness, const RunOptions& options) {
+  const double rate = 18e6;
+  int sat = add_short_code(harness, 71, 0.0, 48.0, 200.3, kShortLength, rate);
+  bring_up(harness);
+  harness.load_memory_code(6, harness.generator.primary_code(sat));
+  AcqSearch search = fast_search(6, kShortLength, rate);
+  search.config.num_bins = 1;
+  search.config.coh_len = 1;
+  search.config.ncoh = 1;
+  AcqBench bench(harness, search);
+  bench.write_capture_config();
+  harness.enable_time_base();
+  harness.run_frames(500);
+
+  // Offsets of the completion from the raw-sample cycle of the period's first frame
+  const int offsets[3] = {0, 1, 12 * 3 + 5};
+  for (int k = 0; k < 3; k++) {
+    uint64_t period = bench.next_period_start(harness.current_frame() + 400);
+    uint64_t done_at = bench.raw_valid_cycle(period) + offsets[k];
+    harness.log.info("command to complete %d cycles after the raw sample of period start %llu", offsets[k],
+                     (unsigned long long)period);
+    bench.start(search, done_at);
+    uint64_t expected = offsets[k] == 0 ? period : bench.next_period_start(period + 1);
+    expect_eq(harness, bench.command_frame(), period + (offsets[k] + 11) / 12, "command frame");
+    AcqOutcome outcome = bench.wait(1500000);
+    bench.check(outcome);
+    expect_true(harness, outcome.model_valid, "no model result");
+    if (!outcome.model_valid) return;
+    std::printf("offset %2d cycles: capture at frame %llu, period start %llu\n", offsets[k],
+                (unsigned long long)outcome.model.capture_count, (unsigned long long)period);
+    expect_eq(harness, outcome.model.capture_count, expected, "model capture frame against the test's expectation");
+    expect_true(harness, outcome.model.detect, "model search did not detect the signal");
+  }
+}
+
+// BOC search: the run a quarter chip later is compared with the model and NumPy
+void test_boc(Harness& harness, const RunOptions& options) {
+  // Odd seeds put the chip edges a quarter chip from run 0's output boundaries, so run 1 should win
+  std::mt19937_64 rng(options.seed);
+  double phase = double(rng() % 400 + 50) + (options.seed % 2 ? 0.25 : 0.0);
+  int sat = add_short_code(harness, 81, 500.0, 50.0, phase, kShortLength, kShortRate, true);
+  bring_up(harness);
+  harness.load_memory_code(7, harness.generator.primary_code(sat));
+  AcqSearch search = short_search(7);
+  search.config.boc = true;
+  AcqBench bench(harness, search);
+  bench.write_capture_config();
+  harness.enable_time_base();
+  harness.run_frames(300);
+
+  bench.start(search);
+  AcqOutcome outcome = bench.wait(2500000);
+  bench.check(outcome);
+  expect_true(harness, outcome.model_valid, "no model result");
+  if (!outcome.model_valid) return;
+  const AcqPeak& peak = outcome.model.peaks[0];
+  std::printf("BOC: code phase %.2f chips, kept run %d, peak 0 p %u u %d N %u, floor %u\n", phase, outcome.model_run,
+              peak.p, peak.u, peak.mag, outcome.model.floor);
+  expect_true(harness, outcome.model.detect, "model search did not detect the signal");
+  expect_true(harness, peak.u % 2 != 0, "refinement did not move peak 0 to the half step");
+  bench.numpy_check(outcome, harness.generator.primary_code(sat));
+}
+
+// Three periods in two captures per (pass, bin), refinement on fresh captures
+void test_multi_dwell(Harness& harness, const RunOptions& options) {
+  const double rate = 18e6;
+  const int length = 342;
+  std::mt19937_64 rng(options.seed);
+  int sat = add_short_code(harness, 91, 2000.0, 50.0, double(rng() % 300000) / 1000.0, length, rate);
+  bring_up(harness);
+  harness.load_memory_code(8, harness.generator.primary_code(sat));
+  AcqSearch search = fast_search(8, length, rate);
+  search.config.num_bins = 1;
+  search.config.coh_len = 10;
+  search.config.ncoh = 3;
+  search.bin_hz = 4000.0;
+  search.config.handoff = true;
+  AcqBench bench(harness, search);
+  bench.write_capture_config();
+  harness.enable_time_base();
+  harness.apb.write(kChPool, 1u << 11);
+  harness.run_frames(300);
+
+  bench.start(search);
+  AcqOutcome outcome = bench.wait(4500000);
+  bench.check(outcome);
+  expect_true(harness, outcome.model_valid, "no model result");
+  if (!outcome.model_valid) return;
+  const AcqPeak& peak = outcome.model.peaks[0];
+  std::printf("multi-capture dwell: %zu captures, peak 0 p %u u %d N %u, capture %llu\n", outcome.captures.size(),
+              peak.p, peak.u, peak.mag, (unsigned long long)outcome.model.capture_count);
+  expect_eq(harness, outcome.captures.size(), 12, "captures of the run");
+  expect_true(harness, outcome.model.detect, "model search did not detect the signal");
+  expect_eq(harness, outcome.channel, 11, "HO_CHANNEL");
+  bench.numpy_check(outcome, harness.generator.primary_code(sat));
+  if (outcome.channel != 11) return;
+  run_until_frame(harness, outcome.descriptor.start.start_count + kFramesPerMs);
+  harness.settle_and_check();
+  require_dumps(harness, 11, 2);
+}
+
 }  // namespace
 
 void register_acq_tests(std::vector<TestCase>& tests) {
@@ -327,4 +440,9 @@ void register_acq_tests(std::vector<TestCase>& tests) {
   tests.push_back({"acq_memcode_beside_96", 4000000, test_memcode_beside_96,
                    "memory-code search beside 96 memory-code channels, result against the model"});
   tests.push_back({"acq_busy", 2500000, test_busy, "refused start, CMD.START while busy ignored with ERROR"});
+  tests.push_back({"acq_capture_start", 2500000, test_capture_start,
+                   "capture start frame for commands at, after and inside a period's first output sample"});
+  tests.push_back({"acq_boc", 3500000, test_boc, "BOC search with its quarter-chip rerun against the model and NumPy"});
+  tests.push_back({"acq_multi_dwell", 6000000, test_multi_dwell,
+                   "multi-capture dwell and refinement on fresh captures against the model and NumPy, hand-off"});
 }
