@@ -972,6 +972,10 @@ Requests that meet
      - A write whose ready is returned in the sample's ``raw_valid`` cycle or
        earlier applies to that sample; a later write applies from the next
        sample (see `Front end`_)
+   * - ``CMD.START`` and an open acquisition output sample
+     - The capture starts with the first output sample of index 0 whose
+       first frame reaches the front end in the completion cycle or later,
+       so an open output sample is never captured (see `Capture`_)
    * - W1C write and a new event on the same bit
      - The bit stays set
    * - Code SRAM: lanes, acquisition and APB in one cycle

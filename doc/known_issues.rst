@@ -130,9 +130,11 @@ Tests not run, failing or weak
      - The frequency lock detector uses ``PLI_THRESH`` because the
        descriptor has no separate frequency threshold.
    * - Notch without a tone
-     - With adaptation on and no CW present, the notch phase wanders and
-       removes a little noise wherever it sits; the specification gives no
-       figure for this loss.
+     - An adapting section with no CW present stays near its starting phase
+       for seconds. Started from its reset phase (0 Hz) it costs 8.9 dB of
+       correlator SNR on a signal near 0 Hz (``make notch_loss``, front-end
+       section of the specification). Firmware must keep ``ADAPT`` clear
+       without a CW or start the section away from the band centre.
    * - DMA read index
      - A ``RD_IDX`` write reaches the registered room check one cycle late,
        so a record can be dropped in the cycle right after a slot is freed.
@@ -143,23 +145,34 @@ Tests not run, failing or weak
    * - Time base carry
      - No test runs 2\ :sup:`32` frames, so the carry between the upper words
        of the sample count is checked only by an assertion.
-   * - Acquisition at the top level
-     - BOC searches, multi-capture dwells and the refinement are not
-       exercised at the top level, and the capture start frame is taken from
-       the design because the specification does not fix it.
+   * - ``acq_capture_start``
+     - A ``CMD.START`` that completes in the ``raw_valid`` cycle of the first
+       frame of a period's first output sample must capture from that frame.
+       The design captures from the next period (frame 2,272 instead of
+       1,136, seed 1). A command one cycle later or inside the output sample
+       matches the model.
+   * - ``acq_multi_dwell``
+     - The design starts each later capture of a multi-capture dwell at the
+       first period after it has replayed the previous capture (one or two
+       periods of the 342-chip code, 760 frames each), not at least 4,096
+       frames after the previous capture as specified. Its search therefore
+       ends before the model's twelfth capture is complete, and the result
+       cannot be compared. In a trial outside the suite, with the model
+       taking each capture at the first period after the replay of the
+       periods it holds, the design, the model and NumPy agreed on every
+       result register over the 12 captures.
+   * - BOC second run
+     - The length of a BOC search's first run is not specified, so the
+       testbench cannot compute the second run's capture. It runs the model
+       on every possible capture and, when the design keeps run 1, takes the
+       one that ``CAPTURE_COUNT`` names. The first run's capture is not
+       visible when run 1 is kept.
    * - Cold searches at the top level
      - In the ``acq_cold`` scenario at 40 dB-Hz, two of eight searches (PRN 3
        and PRN 8) end 266 Hz and 258 Hz from truth after the 250 Hz
        refinement, one refinement step off, although their code phase is
        within half a chip and both track. ``make acq_trials`` (20 of 20) does
        not show this; the cause has not been analysed.
-   * - Capture start after the command
-     - The specification starts a capture with "the first output sample
-       whose index ``h`` is 0 after the engine asks for it". A command
-       arriving while the output sample with ``h`` 0 is still open lets the
-       design start the capture with that sample, whose first frame precedes
-       the command. The testbench accepts this and fails only a capture whose
-       first output sample closed before the command.
    * - Interference coverage
      - ``top_notch`` runs both notch sections of both bands on a CW each,
        one section per band at a time, without tracking channels. The

@@ -113,6 +113,10 @@ Running
    * - ``make tb_selftest``
      - Checks the APB driver, the AXI memory and the watchdog against C++
        stand-ins, without the design
+   * - ``make notch_loss``
+     - Measures the correlator SNR loss of an adapting notch section with no
+       tone on the model's front end (``dv/scripts/notch_loss.cpp`` and
+       ``notch_loss.py``), from the reset phase and from +10 MHz
    * - ``make sim_model``
      - Builds ``build/sim/olt_sim_model``, the harness with the reference
        model behind the pins instead of the design, to check the harness.
@@ -665,10 +669,24 @@ with the design's capture path followed by the reference model. The
 testbench runs its own front end and resampler on the same samples from
 frame 0, so the capture path registers (``ACQ_CFG`` band and shift,
 ``PREWIPE_RATE``, ``RESAMPLE_RATE`` and ``ACQ_CODE_LEN``) are written before
-the time base is enabled and are not changed afterwards. After each search
-the testbench finds ``CAPTURE_COUNT`` among the model's code-period
-boundaries, checks ``CAPTURE_FRAC``, runs the model's search on that capture
-and compares the four peaks, ``NOISE_FLOOR`` and ``DETECT``. For a hand-off
+the time base is enabled and are not changed afterwards. A second resampler
+runs the same line with one quarter-chip step, for BOC searches. The
+testbench takes the completion cycle of ``CMD.START``, finds the first
+capture by the specification's rule, takes the later captures of a
+multi-capture dwell by the 4,096-frame rule, runs the model's search on them
+and compares ``CAPTURE_COUNT``, ``CAPTURE_FRAC``, the four peaks,
+``NOISE_FLOOR``, ``DETECT`` and ``STATUS.RUN``. No capture frame is read
+from the design, with one exception. The specification leaves the length of
+a BOC search's first run free, so the testbench runs the model's second run
+on every capture of the stepped line that starts after the first run's last
+capture and ends before ``DONE``. When the design keeps run 0, every one of
+those runs must be weaker than run 0. When it keeps run 1, ``CAPTURE_COUNT``
+must start one of them, and the result must equal that run's, which must be
+stronger than run 0. ``acq_boc`` and ``acq_multi_dwell`` also write the
+front-end samples and the kept run's captures to a file, and
+``dv/tb/acq_grid.py`` computes the search again with NumPy FFT circular
+correlation (using the functions of the unit bench's ``acq_model.py``) and
+compares it with the result registers. For a hand-off
 it reads the chosen channel's descriptor back, takes the computation frame
 from ``START_COUNT`` minus 4,096, compares every word with the model's
 hand-off descriptor and starts the model's channel on it, so the channel's
@@ -719,6 +737,34 @@ about an hour.
        SRAM: search result against the model and every channel's dumps
      - CI
      - Pass, seed 1, 1,059,023 cycles, 192 dump records matched
+   * - ``acq_capture_start``
+     - ``CMD.START`` completing in the ``raw_valid`` cycle of the first frame
+       of a period's first output sample, one cycle later, and 41 cycles
+       later inside that output sample: capture frame and result against the
+       model
+     - CI
+     - Known issue, seed 1. The command completing in the ``raw_valid``
+       cycle captures from the next period (frame 2,272 instead of 1,136).
+       The other two placements match.
+   * - ``acq_boc``
+     - BOC(1,1)-type search on a 511-chip code with the quarter-chip rerun:
+       kept run, peaks, floor and capture against the model (both runs) and
+       against NumPy. Odd seeds put the chip edges a quarter chip from run
+       0's output boundaries, so run 1 is kept; even seeds keep run 0.
+     - CI
+     - Pass, seeds 1 and 2 (1,208,285 cycles each). Seed 1 kept run 1 (peak
+       0 magnitude 14,904 against 4,284 for run 0, refined to the half step
+       ``u`` = 1), seed 2 kept run 0 (12,819, stronger than all 9 possible
+       second runs).
+   * - ``acq_multi_dwell``
+     - Three 10-period coherent sums over two captures per (pass, bin), one
+       bin, the refinement on five pairs of fresh captures, hand-off and first
+       dumps, against the model and NumPy
+     - CI
+     - Known issue, seed 1 (2,361,301 cycles). The design's search ends at
+       frame 196,763, before the model's twelfth capture is complete,
+       because it spaces the captures by the replay time and not by the
+       4,096-frame rule (``doc/known_issues.rst``).
    * - ``acq_cold`` scenario
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking
        (``make acq_cold_scenario``)

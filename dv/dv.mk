@@ -102,3 +102,14 @@ track_test: $(SIM_BIN)
 	  echo "track_test: $$t seed $(SEED)"; \
 	  $(SIM_BIN) --test $$t --seed $(if $(filter top_track,$$t),3,$(SEED)); \
 	done
+
+# Correlator loss of an adapting notch section with no tone, from the model's front end
+NOTCH_LOSS_BIN := $(SIM_DIR)/notch_loss
+
+$(NOTCH_LOSS_BIN): dv/scripts/notch_loss.cpp $(MODEL_LIB)
+	@mkdir -p $(SIM_DIR)
+	g++ -O2 -std=c++17 -Idv/model -o $@ dv/scripts/notch_loss.cpp $(MODEL_LIB)
+
+.PHONY: notch_loss
+notch_loss: $(NOTCH_LOSS_BIN)
+	python3 dv/scripts/notch_loss.py --tool $(NOTCH_LOSS_BIN) --seed $(SEED)

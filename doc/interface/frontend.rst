@@ -159,6 +159,39 @@ on:
   every coefficient;
 * the median tracked frequency is within 5 kHz of the tone.
 
+With no CW present, an adapting section walks at random by ``STEP`` per
+sample and stays near the phase it started from for seconds (with
+``STEP`` 64 it takes about 1 s to wander 1 MHz). While it sits within a few
+hundred kilohertz of the signal's carrier it removes part of the signal's
+main lobe. The table gives the change of the correlator SNR against the
+bypassed front end, measured by ``make notch_loss`` on the model's front
+end. One GPS C/A signal at 45 dB-Hz and 1,234.5 Hz goes through both paths
+with the same noise, section 0 adapts with ``RHO_SHIFT`` 5 and ``STEP`` 64,
+and the other registers keep their reset values. The figure is the mean over
+10 blocks of 100 prompts of 1 ms, after 20 ms of settling, with its 95 %
+interval, for ``SEED`` 1. ``SEED`` 2 gives 7.9 dB ± 0.9 dB and -0.5 dB ±
+0.2 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Start of the section
+     - SNR loss
+     - Notch frequency during the run
+   * - ``P`` = 0 (reset value, 0 Hz)
+     - 8.9 dB ± 0.8 dB
+     - -0.43 MHz to +0.36 MHz
+   * - ``P`` = 0x400000 (+10 MHz)
+     - -0.5 dB ± 0.2 dB
+     - +9.12 MHz to +10.22 MHz
+
+The gain in the second row does not come from the filter. The section's
+output no longer lies on the input grid, so the requantization thresholds at
+their reset values (one, two and three input steps) act as a different
+quantizer. Set ``ADAPT`` only while a CW is present, or write
+``NOTCHk_PHASE`` away from the band centre before you set ``ENABLE``.
+
 Requantization
 ~~~~~~~~~~~~~~
 

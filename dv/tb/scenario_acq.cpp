@@ -138,6 +138,17 @@ void AcqBench::write_search(const AcqSearch& search) {
   for (int k = 0; k < 6; k++) apb.write(0x54C + 4 * k, words[0x4C / 4 + k]);
 }
 
+// Where a reported capture frame lies on the model's time lines, to help explain a mismatch
+void AcqBench::report_line_position(uint64_t count) {
+  for (const auto* line : {&outputs_, &stepped_outputs_}) {
+    for (const AcqResampler::Output& out : *line) {
+      if (out.first_count != count) continue;
+      harness_.log.info("frame %llu opens an output sample of index %d on the %s line", (unsigned long long)count,
+                        out.index, line == &outputs_ ? "current" : "stepped");
+    }
+  }
+}
+
 uint64_t AcqBench::next_period_start(uint64_t frame) const {
   AcqResampler ahead = resampler_;
   for (uint64_t count = next_frame_;; count++) {
@@ -234,7 +245,15 @@ void AcqBench::check(AcqOutcome& outcome) {
   uint64_t done_frame = (outcome.done_cycle - harness_.frame0_cycle()) / 12;
   std::vector<AcqCapture> first = acq_take_captures(config, outputs_, command_frame_);
   if (int(first.size()) != acq_run_captures(config) || first.back().last > done_frame) {
-    harness_.log.error("search done before the model's %d captures were complete", acq_run_captures(config));
+    uint64_t count = apb.read(kCaptureCountLo) | uint64_t(apb.read(kCaptureCountHi)) << 32;
+    harness_.log.error("search done at frame %llu before the model's %d captures were complete (%zu taken, CAPTURE_COUNT "
+                       "%llu)", (unsigned long long)done_frame, acq_run_captures(config), first.size(),
+                       (unsigned long long)count);
+    for (const AcqCapture& capture : first) {
+      harness_.log.info("model capture frames %llu to %llu", (unsigned long long)capture.count,
+                        (unsigned long long)capture.last);
+    }
+    report_line_position(count);
     return;
   }
   harness_.log.info("model capture at frame %llu fraction 0x%08x, %llu frames after the command frame, %zu capture(s)",
@@ -264,6 +283,7 @@ void AcqBench::check(AcqOutcome& outcome) {
   if (c0 != model.capture_count || f0 != model.capture_frac) {
     harness_.log.error("CAPTURE_COUNT %llu CAPTURE_FRAC 0x%08x, model %llu 0x%08x", (unsigned long long)c0, f0,
                        (unsigned long long)model.capture_count, model.capture_frac);
+    report_line_position(c0);
   }
   for (int k = 0; k < 4; k++) {
     AcqPeak want;

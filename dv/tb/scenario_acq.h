@@ -78,6 +78,7 @@ class AcqBench {
   uint64_t command_frame_ = 0;
 
   void observe(const SampleSource::Frame& frame);
+  void report_line_position(uint64_t count);
   void check_boc_runs(AcqOutcome& outcome, const olt_model::AcqResult& run0, uint64_t run0_last, uint64_t done_frame,
                       uint32_t design_run, uint64_t design_count);
   void check_handoff(AcqOutcome& outcome);

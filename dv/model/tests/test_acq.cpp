@@ -128,3 +128,50 @@ MODEL_TEST(acq_finds_and_hands_off_ca) {
   CHECK(std::fabs(chip_error) < 0.5);
   CHECK(std::fabs(hz - 1000.0) <= 250.0);
 }
+
+MODEL_TEST(acq_capture_rules) {
+  AcqConfig c;
+  c.code_len = 342;
+  c.resample_rate = 0xE6666666u;
+  c.num_bins = 1;
+  c.coh_len = 10;
+  c.ncoh = 3;
+  CHECK_EQ(acq_run_captures(c), 12);
+
+  // Output samples of a noise-free line
+  AcqResampler resampler;
+  std::vector<AcqResampler::Output> outputs;
+  for (uint64_t n = 0; n < 300000; ++n) {
+    AcqResampler::Output out = resampler.step(n, Sample{}, c);
+    if (out.valid) outputs.push_back(out);
+  }
+
+  // First capture from the first index-0 output sample that opens at or after the frame
+  uint64_t command = 5000;
+  std::vector<AcqCapture> captures = acq_take_captures(c, outputs, command);
+  CHECK_EQ(captures.size(), size_t(12));
+  if (captures.size() != 12) return;
+  uint64_t expected = 0;
+  for (const AcqResampler::Output& out : outputs) {
+    if (out.index == 0 && out.first_count >= command) {
+      expected = out.first_count;
+      break;
+    }
+  }
+  CHECK_EQ(captures[0].count, expected);
+  CHECK(expected >= command);
+
+  // Later captures on the first index-0 sample at least the gap after the previous one's last frame
+  for (size_t k = 1; k < captures.size(); ++k) {
+    uint64_t earliest = captures[k - 1].last + kAcqCaptureGap;
+    uint64_t want = 0;
+    for (const AcqResampler::Output& out : outputs) {
+      if (out.index == 0 && out.first_count >= earliest) {
+        want = out.first_count;
+        break;
+      }
+    }
+    CHECK_EQ(captures[k].count, want);
+    CHECK_EQ(captures[k].samples.size(), size_t(13680));
+  }
+}
