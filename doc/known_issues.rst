@@ -146,11 +146,13 @@ Tests not run, failing or weak
      - No test runs 2\ :sup:`32` frames, so the carry between the upper words
        of the sample count is checked only by an assertion.
    * - ``acq_capture_start``
-     - A ``CMD.START`` that completes in the ``raw_valid`` cycle of the first
-       frame of a period's first output sample must capture from that frame.
-       The design captures from the next period (frame 2,272 instead of
-       1,136, seed 1). A command one cycle later or inside the output sample
-       matches the model.
+     - The design does not start the first capture at the specified frame.
+       At 6 Mcps a ``CMD.START`` that completes one cycle after the
+       ``raw_valid`` cycle of a period's first frame is captured from that
+       open output sample (frame 74,947, seed 1) instead of the next period
+       (78,354). In trials outside the suite at 18 Mcps, commands completing
+       0 to 13 cycles before that ``raw_valid`` cycle were captured a period
+       late, and 15 cycles or more before it on time.
    * - ``acq_multi_dwell``
      - The design starts each later capture of a multi-capture dwell at the
        first period after it has replayed the previous capture (one or two

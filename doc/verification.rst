@@ -738,14 +738,16 @@ about an hour.
      - CI
      - Pass, seed 1, 1,059,023 cycles, 192 dump records matched
    * - ``acq_capture_start``
-     - ``CMD.START`` completing in the ``raw_valid`` cycle of the first frame
-       of a period's first output sample, one cycle later, and 41 cycles
-       later inside that output sample: capture frame and result against the
-       model
+     - On a 511-chip code at 6 Mcps, whose output samples span three or four
+       frames, ``CMD.START`` completing in the ``raw_valid`` cycle of the
+       first frame of a period's first output sample, one cycle later and 17
+       cycles later (both inside that open output sample): capture frame and
+       result against the model
      - CI
-     - Known issue, seed 1. The command completing in the ``raw_valid``
-       cycle captures from the next period (frame 2,272 instead of 1,136).
-       The other two placements match.
+     - Known issue, seed 1 (2,622,933 cycles). The first and third
+       placements match the model. A command one cycle after the
+       ``raw_valid`` cycle is captured from the open output sample (frame
+       74,947) instead of the next period (frame 78,354).
    * - ``acq_boc``
      - BOC(1,1)-type search on a 511-chip code with the quarter-chip rerun:
        kept run, peaks, floor and capture against the model (both runs) and

@@ -327,9 +327,10 @@ AcqSearch fast_search(int slot, int length, double chip_rate) {
   return search;
 }
 
-// CMD.START completing in the raw-sample cycle of a period's first frame, one cycle later and mid-sample
+// CMD.START completing in the raw-sample cycle of a period's first frame, one cycle later and one frame later
+// At 6 Mcps an output sample spans three or four frames, so the last two commands land inside the open sample
 void test_capture_start(Harness& harness, const RunOptions& options) {
-  const double rate = 18e6;
+  const double rate = 6e6;
   int sat = add_short_code(harness, 71, 0.0, 48.0, 200.3, kShortLength, rate);
   bring_up(harness);
   harness.load_memory_code(6, harness.generator.primary_code(sat));
@@ -343,7 +344,7 @@ void test_capture_start(Harness& harness, const RunOptions& options) {
   harness.run_frames(500);
 
   // Offsets of the completion from the raw-sample cycle of the period's first frame
-  const int offsets[3] = {0, 1, 12 * 3 + 5};
+  const int offsets[3] = {0, 1, 12 + 5};
   for (int k = 0; k < 3; k++) {
     uint64_t period = bench.next_period_start(harness.current_frame() + 400);
     uint64_t done_at = bench.raw_valid_cycle(period) + offsets[k];
@@ -355,7 +356,7 @@ void test_capture_start(Harness& harness, const RunOptions& options) {
     AcqOutcome outcome = bench.wait(1500000);
     bench.check(outcome);
     expect_true(harness, outcome.model_valid, "no model result");
-    if (!outcome.model_valid) return;
+    if (!outcome.model_valid) continue;
     std::printf("offset %2d cycles: capture at frame %llu, period start %llu\n", offsets[k],
                 (unsigned long long)outcome.model.capture_count, (unsigned long long)period);
     expect_eq(harness, outcome.model.capture_count, expected, "model capture frame against the test's expectation");
@@ -440,7 +441,7 @@ void register_acq_tests(std::vector<TestCase>& tests) {
   tests.push_back({"acq_memcode_beside_96", 4000000, test_memcode_beside_96,
                    "memory-code search beside 96 memory-code channels, result against the model"});
   tests.push_back({"acq_busy", 2500000, test_busy, "refused start, CMD.START while busy ignored with ERROR"});
-  tests.push_back({"acq_capture_start", 2500000, test_capture_start,
+  tests.push_back({"acq_capture_start", 3500000, test_capture_start,
                    "capture start frame for commands at, after and inside a period's first output sample"});
   tests.push_back({"acq_boc", 3500000, test_boc, "BOC search with its quarter-chip rerun against the model and NumPy"});
   tests.push_back({"acq_multi_dwell", 6000000, test_multi_dwell,
