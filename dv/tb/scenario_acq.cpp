@@ -374,26 +374,33 @@ void AcqBench::numpy_check(const AcqOutcome& outcome, const std::vector<uint8_t>
   }
   const AcqConfig& config = search_.config;
   ApbDriver& apb = harness_.apb;
-  std::string stem = "build/sim/acq_numpy_" + std::to_string(getpid());
-  std::string samples_path = stem + ".bin";
-  std::string params_path = stem + ".txt";
+  char samples_path[] = "/tmp/olt_acq_samples_XXXXXX";
+  char params_path[] = "/tmp/olt_acq_params_XXXXXX";
+  int samples_fd = mkstemp(samples_path);
+  int params_fd = mkstemp(params_path);
+  if (samples_fd < 0 || params_fd < 0) {
+    harness_.log.error("NumPy check: cannot create its files in /tmp");
+    return;
+  }
+  close(samples_fd);
+  close(params_fd);
 
   // Front-end samples from frame 0, as int8 I/Q pairs
-  FILE* samples = std::fopen(samples_path.c_str(), "wb");
+  FILE* samples = std::fopen(samples_path, "wb");
   if (!samples) {
-    harness_.log.error("NumPy check: cannot write %s", samples_path.c_str());
+    harness_.log.error("NumPy check: cannot write %s", samples_path);
     return;
   }
   std::fwrite(front_end_samples_.data(), 1, front_end_samples_.size(), samples);
   std::fclose(samples);
 
   // Search settings, the kept run's captures and the result registers
-  FILE* params = std::fopen(params_path.c_str(), "w");
+  FILE* params = std::fopen(params_path, "w");
   if (!params) {
-    harness_.log.error("NumPy check: cannot write %s", params_path.c_str());
+    harness_.log.error("NumPy check: cannot write %s", params_path);
     return;
   }
-  std::fprintf(params, "samples %s\n", samples_path.c_str());
+  std::fprintf(params, "samples %s\n", samples_path);
   std::fprintf(params, "search %d %d %d %d %d %d %d %d %d %u %d %u\n", config.code_len, config.boc, config.coh_len,
                config.ncoh, config.num_bins, config.bin_centre, config.bin_step, config.excl, config.shift,
                config.resample_rate, config.prewipe_rate, config.thresh);
@@ -416,13 +423,13 @@ void AcqBench::numpy_check(const AcqOutcome& outcome, const std::vector<uint8_t>
 
   // The harness runs from the repository root unless OLT_ROOT names it
   const char* root = std::getenv("OLT_ROOT");
-  std::string command = std::string("python3 ") + (root ? root : ".") + "/dv/tb/acq_grid.py " + params_path;
+  std::string command = std::string("python3 ") + (root ? root : ".") + "/dv/tb/acq_grid.py " + std::string(params_path);
   std::printf("running %s\n", command.c_str());
   std::fflush(stdout);
   int result = std::system(command.c_str());
   if (result != 0) harness_.log.error("NumPy grid check failed (exit status %d)", result);
-  std::remove(samples_path.c_str());
-  std::remove(params_path.c_str());
+  std::remove(samples_path);
+  std::remove(params_path);
 }
 
 void AcqBench::check_handoff(AcqOutcome& outcome) {
