@@ -180,11 +180,11 @@ search on new captures. The step stays in the resampler's time line
 after the search, so every later search runs on the stepped line. The
 length of the first run is not specified, so you can only bound the
 second run's first capture: it lies on the stepped line after the last
-capture of the first run and ends before ``DONE``. The result of the run with the larger refined peak
-0 magnitude is kept whole (peaks, floor, capture count and fraction), the
-first run on a tie. ``STATUS.RUN`` says which one. The worst loss is then
-that of an eighth of a chip, about 4 dB. A BOC search takes more than
-twice as long as the same search without BOC.
+capture of the first run and ends before ``DONE``. The result of the run
+with the larger refined peak 0 magnitude is kept whole (peaks, floor,
+capture count and fraction), the first run on a tie. ``STATUS.RUN`` says
+which one. The worst loss is then that of an eighth of a chip, about 4 dB.
+A BOC search takes more than twice as long as the same search without BOC.
 
 Hand-off
 ~~~~~~~~

@@ -390,6 +390,14 @@ void test_boc(Harness& harness, const RunOptions& options) {
   expect_true(harness, outcome.model.detect, "model search did not detect the signal");
   std::printf("BOC: refinement %s peak 0\n", peak.u % 2 ? "moved" : "kept");
   bench.numpy_check(outcome, harness.generator.primary_code(sat));
+
+  // The quarter-chip step stays, so a later search captures on the stepped line
+  AcqSearch plain = search;
+  plain.config.boc = false;
+  bench.start(plain);
+  AcqOutcome after = bench.wait(1500000);
+  bench.check(after);
+  expect_true(harness, after.model_valid, "no model result for the search after the BOC search");
 }
 
 // Three periods in two captures per (pass, bin), refinement on fresh captures
@@ -443,7 +451,7 @@ void register_acq_tests(std::vector<TestCase>& tests) {
   tests.push_back({"acq_busy", 2500000, test_busy, "refused start, CMD.START while busy ignored with ERROR"});
   tests.push_back({"acq_capture_start", 3500000, test_capture_start,
                    "capture start frame for commands at, after and inside a period's first output sample"});
-  tests.push_back({"acq_boc", 3500000, test_boc, "BOC search with its quarter-chip rerun against the model and NumPy"});
+  tests.push_back({"acq_boc", 4000000, test_boc, "BOC search with its quarter-chip rerun against the model and NumPy"});
   tests.push_back({"acq_multi_dwell", 6000000, test_multi_dwell,
                    "multi-capture dwell and refinement on fresh captures against the model and NumPy, hand-off"});
 }
