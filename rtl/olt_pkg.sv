@@ -384,4 +384,31 @@ package olt_pkg;
     logic [CountWidth-1:0] count;
   } olt_merge_probe_t;
 
+  // UPD_CTRL rules: INT_LEN 1 to 20, SPACING 1 to 40 and CODE_MS x INT_LEN at most 20 ms. A
+  // table of the longest INT_LEN for each CODE_MS keeps a multiplier off the APB write path.
+  function automatic logic upd_ctrl_allowed(logic [EpochWidth-1:0] code_ms,
+                                            logic [EpochWidth-1:0] int_len,
+                                            logic [SpacingWidth-1:0] spacing);
+    logic [EpochWidth-1:0] int_len_max;
+    if (code_ms <= EpochWidth'(1)) begin
+      int_len_max = EpochWidth'(20);
+    end else if (code_ms == EpochWidth'(2)) begin
+      int_len_max = EpochWidth'(10);
+    end else if (code_ms == EpochWidth'(3)) begin
+      int_len_max = EpochWidth'(6);
+    end else if (code_ms == EpochWidth'(4)) begin
+      int_len_max = EpochWidth'(5);
+    end else if (code_ms == EpochWidth'(5)) begin
+      int_len_max = EpochWidth'(4);
+    end else if (code_ms == EpochWidth'(6)) begin
+      int_len_max = EpochWidth'(3);
+    end else if (code_ms <= EpochWidth'(10)) begin
+      int_len_max = EpochWidth'(2);
+    end else begin
+      int_len_max = EpochWidth'(1);
+    end
+    return int_len != '0 && int_len <= int_len_max && spacing != '0 &&
+        spacing <= SpacingWidth'(40);
+  endfunction
+
 endpackage

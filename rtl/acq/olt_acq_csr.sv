@@ -95,6 +95,7 @@ olt_acq_cfg_t cfg_q;
         read_value[21:16] = cfg_q.ho_spacing;
         read_value[24] = cfg_q.ho_carr_mode;
         read_value[25] = cfg_q.ho_code_mode;
+        read_value[31:27] = cfg_q.ho_loop_cfg.code_ms;
       end
       RegHoCarrRate: read_value = cfg_q.ho_carr_rate;
       RegHoCarrStep: read_value = cfg_q.ho_carr_step;
@@ -110,6 +111,7 @@ olt_acq_cfg_t cfg_q;
           cfg_q.ho_loop_cfg.lock_count, cfg_q.ho_loop_cfg.cn0_window, cfg_q.ho_loop_cfg.cn0_off
         };
       end
+      RegHoLoopCfg6: read_value[15:0] = cfg_q.ho_loop_cfg.fli_thresh;
       RegStatus: begin
         writable = 1'b0;
         read_value[0] = busy_i;
@@ -157,9 +159,14 @@ olt_acq_cfg_t cfg_q;
     endcase
   end
 
+  // Check HO_UPD by the rules of UPD_CTRL
+  logic ho_upd_allowed;
+  assign ho_upd_allowed = upd_ctrl_allowed(wdata[31:27], wdata[12:8], wdata[21:16]);
+
   logic refuse;
   assign refuse = !mapped || (csr_req_i.write && !writable) ||
-      (csr_req_i.write && busy_i && (offset != RegCmd));
+      (csr_req_i.write && busy_i && (offset != RegCmd)) ||
+      (csr_req_i.write && (offset == RegHoUpd) && !ho_upd_allowed);
 
   // Register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,10 +219,11 @@ olt_acq_cfg_t cfg_q;
           cfg_q.ho_sec_slot <= wdata[20:16];
         end
         RegHoUpd: begin
-          cfg_q.ho_int_len   <= wdata[12:8];
-          cfg_q.ho_spacing   <= wdata[21:16];
+          cfg_q.ho_int_len <= wdata[12:8];
+          cfg_q.ho_spacing <= wdata[21:16];
           cfg_q.ho_carr_mode <= olt_loop_mode_e'(wdata[24]);
           cfg_q.ho_code_mode <= olt_loop_mode_e'(wdata[25]);
+          cfg_q.ho_loop_cfg.code_ms <= wdata[31:27];
         end
         RegHoCarrRate: cfg_q.ho_carr_rate <= wdata;
         RegHoCarrStep: cfg_q.ho_carr_step <= wdata;
@@ -230,6 +238,7 @@ olt_acq_cfg_t cfg_q;
           {cfg_q.ho_loop_cfg.lock_count, cfg_q.ho_loop_cfg.cn0_window,
            cfg_q.ho_loop_cfg.cn0_off} <= wdata;
         end
+        RegHoLoopCfg6: cfg_q.ho_loop_cfg.fli_thresh <= wdata[15:0];
         default: ;
       endcase
     end

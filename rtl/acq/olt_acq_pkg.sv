@@ -82,6 +82,7 @@ package olt_acq_pkg;
   localparam logic [7:0] RegHoLoopCfg3 = 8'h58;
   localparam logic [7:0] RegHoLoopCfg4 = 8'h5C;
   localparam logic [7:0] RegHoLoopCfg5 = 8'h60;
+  localparam logic [7:0] RegHoLoopCfg6 = 8'h64;
   localparam logic [7:0] RegStatus = 8'h70;
   localparam logic [7:0] RegNoiseFloor = 8'h74;
   localparam logic [7:0] RegCaptureLo = 8'h78;
