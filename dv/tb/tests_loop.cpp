@@ -338,7 +338,8 @@ void test_top_weak_disc(Harness& harness, const RunOptions& options) {
 }
 
 // FLI_THRESH alone moves the frequency lock. Channel 0 loses frequency lock when an ARM
-// lowers FLI_THRESH, channel 1 holds frequency lock without phase lock, channel 2 keeps both.
+// lowers FLI_THRESH, channel 1 holds frequency lock without phase lock, channel 2 keeps both
+// through a change of CODE_MS.
 void test_top_fli_thresh(Harness& harness, const RunOptions& options) {
   std::mt19937_64 rng(options.seed);
   bring_up(harness);
@@ -358,12 +359,17 @@ void test_top_fli_thresh(Harness& harness, const RunOptions& options) {
                                               harness.shadow[0].start.start_frac, harness.shadow[0].update.code_rate,
                                               1023, 0, 1, 8);
 
-  // Lower FLI_THRESH on channel 0 after its third dump; the commit ends the fourth integration
+  // Lower FLI_THRESH on channel 0 after its third dump; the commit ends the fourth integration.
+  // Channel 2 takes CODE_MS 2 at the same commit, so its integration time changes from 1 to 2.
   run_to_frame(harness, dumps[2] + 2000);
   olt_model::UpdateGroup update = harness.shadow[0].update;
   update.loop.fli_thresh = 1;
   harness.arm(0, update);
-  harness.log.info("channel 0 armed with FLI_THRESH 1 at frame %llu", (unsigned long long)harness.current_frame());
+  olt_model::UpdateGroup longer = harness.shadow[2].update;
+  longer.code_ms = 2;
+  harness.arm(2, longer);
+  harness.log.info("channel 0 armed with FLI_THRESH 1 and channel 2 with CODE_MS 2 at frame %llu",
+                   (unsigned long long)harness.current_frame());
   run_to_frame(harness, dumps[6] + 300);
   harness.settle_and_check();
 
@@ -387,6 +393,15 @@ void test_top_fli_thresh(Harness& harness, const RunOptions& options) {
     if (frequency.substr(0, 7) != want_frequency) {
       harness.log.error("channel %d: frequency lock %s, expected %s", c, frequency.c_str(), want_frequency);
     }
+  }
+
+  // The change of integration time clears the FLL history, so FD is zero in the first dump after it
+  const std::vector<DumpRecord>& changed = harness.matched_dumps[2];
+  if (changed.size() >= 7) {
+    std::printf("channel 2 FD: %d %d | %d %d %d\n", changed[2].freq_disc, changed[3].freq_disc, changed[4].freq_disc,
+                changed[5].freq_disc, changed[6].freq_disc);
+    expect_eq(harness, uint16_t(changed[4].freq_disc), 0, "channel 2 FD in the first dump of 2 ms");
+    expect_true(harness, changed[3].freq_disc != 0 && changed[5].freq_disc != 0, "channel 2 FD zero outside the change");
   }
 }
 
