@@ -69,11 +69,6 @@ Features not built or not reachable
        then one every 16 cycles, which is not proved on the replica
        generator, and it is composed from separate proofs of the arbiter and
        the code SRAM.
-   * - Very short codes
-     - A code of 1 to 3 chips at the highest code rate with ``INT_LEN`` 1
-       dumps faster than the loop engine's 150-cycle rule per channel, and
-       nothing refuses such a descriptor; an assertion catches it in
-       simulation.
    * - 10.23 Mcps acquisition
      - Coherent length is limited to 1 ms for 10.23 Mcps codes, because the
        snapshot holds 1 ms at two samples per chip. L5-band signals are

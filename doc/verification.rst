@@ -375,7 +375,8 @@ the model, so a pass includes that comparison.
    * - ``top_short_refused``
      - Starts with ``INT_LEN x L`` below 4 (L 3 and ``INT_LEN`` 1, late and
        short, L 1 and ``INT_LEN`` 3) refused at the load in each word of
-       ``CH_REFUSED``, W1C clearing, and a valid restart
+       ``CH_REFUSED``, both vectors kept through the tracking soft reset,
+       W1C clearing, and a valid restart
      - CI
      - Pass, seed 1. Each refusal reads idle with its ``CH_REFUSED`` bit
        and ``REFUSED`` set 214 cycles after the take, and the late one also

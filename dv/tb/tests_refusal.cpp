@@ -106,6 +106,16 @@ void test_short_refused(Harness& harness, const RunOptions& options) {
   expect_eq(harness, harness.apb.read(kChLate), 0, "CH_LATE word 0");
   expect_eq(harness, harness.apb.read(kChLate + 8), 0, "CH_LATE word 2");
 
+  // The tracking soft reset keeps both vectors
+  harness.log.info("tracking soft reset");
+  harness.apb.write(kSoftReset, kSrstTrack);
+  harness.apb.max_access_cycles = 100000;
+  expect_eq(harness, harness.apb.read(kChRefused + 4), channel_bit(40), "CH_REFUSED word 1 after the tracking soft reset");
+  harness.apb.max_access_cycles = 66;
+  expect_eq(harness, harness.apb.read(kChRefused), channel_bit(3), "CH_REFUSED word 0 after the tracking soft reset");
+  expect_eq(harness, harness.apb.read(kChRefused + 8), channel_bit(95), "CH_REFUSED word 2 after the tracking soft reset");
+  expect_eq(harness, harness.apb.read(kChLate + 4), channel_bit(40), "CH_LATE word 1 after the tracking soft reset");
+
   // Clear by writing ones
   harness.log.info("W1C clearing");
   harness.apb.write(kChRefused, channel_bit(3));
