@@ -65,11 +65,6 @@ Features not built or not reachable
        slang or eqy), and rows 31 and 32 survive without a test or a
        proof (``dv/mutants/known.csv``). Rows 5, 11 and 13 are proved
        equivalent by eqy, which is not part of CI.
-   * - Very short codes
-     - A code of 1 to 3 chips at the highest code rate with ``INT_LEN`` 1
-       dumps faster than the loop engine's 150-cycle rule per channel, and
-       nothing refuses such a descriptor; an assertion catches it in
-       simulation.
    * - 10.23 Mcps acquisition
      - Coherent length is limited to 1 ms for 10.23 Mcps codes, because the
        snapshot holds 1 ms at two samples per chip. L5-band signals are
