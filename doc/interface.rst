@@ -306,7 +306,8 @@ with the loaded ``CODE_LEN``, is refused at the load: the channel returns to
 idle, its ``CH_REFUSED`` bit is set and ``IRQ_STATUS.REFUSED`` is set, at
 most 200 cycles after the take. A start that is both late and short sets
 both status bits. Every refused start, late or short, clears ``ARM`` and
-discards the armed update group.
+discards the armed update group. A start without ``START_AT_COUNT`` writes
+``S`` into ``START_COUNT`` even when it is refused as short.
 
 ``GO`` reads 1 from the cycle after the write completes, while the start is
 still pending, and until the channel is stopped or its start is refused. The
@@ -914,7 +915,7 @@ Soft resets
        produces its dump record, where ``W`` is the cycle in which the
        reset's write completes. A later one does not. The updates of these
        dumps meet idle channels and are dropped, as are updates waiting in
-       the channels. Descriptors, ``CH_POOL``, ``CH_LATE``,
+       the channels. Descriptors, ``CH_POOL``, ``CH_LATE``, ``CH_REFUSED``,
        ``LATENCY_MAX``, the code SRAM, and the measurement sequence number
        and dropped count keep their values. The reset lasts 12 cycles. A
        hand-off that meets it answers with ``ok`` low. Accesses to
