@@ -99,8 +99,9 @@ track_test_build: $(SIM_BIN)
 
 track_test: $(SIM_BIN)
 	@set -e; for t in $(TRACK_TESTS); do \
-	  echo "track_test: $$t seed $(SEED)"; \
-	  $(SIM_BIN) --test $$t --seed $(if $(filter top_track,$$t),3,$(SEED)); \
+	  seed=$(SEED); if [ $$t = top_track ]; then seed=3; fi; \
+	  echo "track_test: $$t seed $$seed"; \
+	  $(SIM_BIN) --test $$t --seed $$seed; \
 	done
 
 # Correlator loss of an adapting notch section with no tone, from the model's front end
