@@ -51,7 +51,7 @@ and the latency monitor (``olt_merge_monitor``).
    * - ``olt_corr.sv``
      - Carrier NCO, cycle count, mixer, ten saturating accumulators
    * - ``olt_shadow.sv``
-     - Descriptor rows in two one-port banks of 48 x 736 bits, the clear
+     - Descriptor rows in two one-port banks of 48 x 768 bits, the clear
        after reset and the port arbiter
    * - ``olt_fetch.sv``
      - Fetch requests, staging registers, ``ARM`` fetch, configuration
@@ -432,7 +432,7 @@ after ``PREADY``. While an event is on its way, descriptor accesses wait, so
 their ``ARM`` and idle checks see it. The channel registers at 0x600 always
 answer in the second access cycle.
 
-A channel's 23 descriptor words are one row of 736 bits. Lanes 0 to 3 use
+A channel's 24 descriptor words are one row of 768 bits. Lanes 0 to 3 use
 bank 0 and lanes 4 to 7 bank 1, each an ``olt_ram_1p`` macro of 48 rows. A
 descriptor read reads the row and returns the word in the next cycle. A
 word write reads the row and, in the next cycle, writes it back with the
