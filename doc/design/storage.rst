@@ -114,7 +114,7 @@ At that load the start sample ``S`` is ``START_COUNT`` with
 ``START_AT_COUNT`` set and ``S0`` otherwise. With ``START_AT_COUNT`` set and
 ``START_COUNT`` below ``S0`` the start is refused: the channel returns to
 idle, ``CH_LATE`` is set and ``late_start_o`` pulses. A start whose
-``INT_LEN x L`` is below 4, with the loaded fields or with the ``INT_LEN``
+``INT_LEN x L`` is below 20, with the loaded fields or with the ``INT_LEN``
 of an ``ARM`` accepted before the load, is refused in the same way and sets
 ``CH_REFUSED``. Otherwise the lane raises a write-back request with the slot
 and ``S`` when it computed ``S``, and rewinds and fills as before. A channel

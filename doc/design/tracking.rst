@@ -28,7 +28,8 @@ and the latency monitor (``olt_merge_monitor``).
        short-integration check of an ``ARM`` write
    * - ``olt_ctx_flags.sv``
      - Channel flags (``GO``, stop, ``ARM``, commit wait, pool, late,
-       refused), the class of each running ``L`` and of each early ``ARM``,
+       refused), the smallest ``INT_LEN`` of each running ``L``, the
+       ``INT_LEN`` of each early ``ARM``,
        and control events on their way to the read stage
    * - ``olt_lane.sv``
      - State decode, merge, stage registers, boundary and commit, context
@@ -285,17 +286,19 @@ when it computed ``S``. ``olt_shadow`` keeps one write-back per lane and
 serves it as a read-modify-write, so the lane never waits. A channel has no
 rewind, fill or code word request before its load.
 
-The load also applies the short-integration rule. Only ``L`` of 1 to 3 can
-make an ``INT_LEN`` of 1 or more short, so stage 5 classifies ``L`` into
-four classes (1, 2, 3, longer) and ``INT_LEN`` into four (0, 1, 2 or 3,
-longer), and a few gates tell whether ``INT_LEN x L`` is below 4. ``L`` of 0
-is always short. Stage 6 applies the same test to the ``INT_LEN`` class of
-an ``ARM`` accepted before the load, which ``olt_ctx_flags`` holds per
-channel. A short start is refused like a late one: the channel returns to
+The load also applies the short-integration rule (``MinIntChips``, 20
+chips). Only ``L`` of 1 to 19 can make an ``INT_LEN`` of 1 or more short, so
+stage 5 turns ``L`` into the smallest ``INT_LEN`` it allows (20 for ``L`` of
+1, 10 for 2, down to 2 for 10 to 19 and 1 for 20 or more, from a constant
+table), and a 5-bit compare with ``INT_LEN`` (0 taken as 1) gives the
+result, with no multiplier. ``L`` of 0 is always short. Stage 6 applies the
+same compare to the ``INT_LEN`` of an ``ARM`` accepted before the load,
+which ``olt_ctx_flags`` holds per channel. A short start is refused like a late one: the channel returns to
 idle, ``ARM`` clears, ``CH_REFUSED`` is set and ``refused_o`` pulses into
 ``IRQ_STATUS.REFUSED``. A start that is late and short sets both bits. An
-accepted load records its class of ``L`` in ``olt_ctx_flags`` for the
-``ARM`` checks of the running channel. Hand-off starts load the same way.
+accepted load records the smallest ``INT_LEN`` of its ``L`` in
+``olt_ctx_flags`` (5 bits per channel) for the ``ARM`` checks of the
+running channel. Hand-off starts load the same way.
 
 A stop taken between the take and the load clears the fetch request. A
 staging register that was already filled is consumed at the channel's next
@@ -323,15 +326,14 @@ lane's armed store and the loop configuration into ``olt_loop``. The
 control event then leaves as for any ``CH_CTRL`` write, so ``ARM`` reaches
 the read stage ``CtrlLatency`` cycles after ``PREADY``.
 
-In that cycle, and before anything is written, ``olt_ctx_csr`` classifies
-the row's ``INT_LEN``. On a channel that has loaded, the
-write is refused with ``pslverr_o`` when that class and the recorded class
-of the running ``L`` give fewer than 4 chips. On a channel that has not
-loaded, the write is accepted and its class goes into the early ``ARM``
-record, which the load reads in stage 6 and which clears at the load, at a
+In that cycle, and before anything is written, ``olt_ctx_csr`` reads the
+row's ``INT_LEN``. On a channel that has loaded, the write is refused with
+``pslverr_o`` when it is below the smallest ``INT_LEN`` recorded for the
+running ``L``. On a channel that has not loaded, the write is accepted and
+its ``INT_LEN`` goes into the early ``ARM`` record, which the load reads in stage 6 and which clears at the load, at a
 stop and at a ``GO`` written as zero. A load in stage 6 in the cycle of the
 check is not in the flags yet, so the check takes that load's outcome and
-class of ``L`` from the lane. An ``ARM`` whose channel goes idle before the
+smallest ``INT_LEN`` from the lane. An ``ARM`` whose channel goes idle before the
 check (its start refused in that cycle or earlier) is refused as on an idle
 channel. Every ``ARM`` is thus checked once, either at its write or at the
 load.

@@ -140,12 +140,12 @@ module olt_ctx
   logic [NumLanes-1:0] start_late;
   logic [NumLanes-1:0] start_short;
   logic [NumLanes-1:0] start_refused;
-  olt_len_class_e [NumLanes-1:0] start_len;
+  olt_min_int_t [NumLanes-1:0] start_min_int;
   channel_vec_t refused;
   channel_vec_t loaded;
   channel_vec_t arm_early;
-  olt_len_class_e [NumLanes-1:0][NumSlots-1:0] run_len;
-  olt_int_class_e [NumLanes-1:0][NumSlots-1:0] arm_class;
+  olt_min_int_t [NumLanes-1:0][NumSlots-1:0] run_min_int;
+  olt_int_len_t [NumLanes-1:0][NumSlots-1:0] arm_int_len;
   logic [NumLanes-1:0][SlotWidth-1:0] start_slot;
   olt_stage_t [NumLanes-1:0] stage;
   logic [NumLanes-1:0] stage_take;
@@ -212,7 +212,7 @@ module olt_ctx
         .start_done_o   (start_done[l]),
         .start_late_o   (start_late[l]),
         .start_short_o  (start_short[l]),
-        .start_len_o    (start_len[l]),
+        .start_min_int_o(start_min_int[l]),
         .start_slot_o   (start_slot[l]),
         .state_o        (state[l]),
         .starting_o     (starting[l]),
@@ -225,7 +225,7 @@ module olt_ctx
         .count_slot_o   (count_slot[l]),
         .count_o        (count_value[l]),
         .arm_early_i    (arm_early[l]),
-        .arm_class_i    (arm_class[l]),
+        .arm_int_len_i  (arm_int_len[l]),
         .update_we_i    (update_valid_i && update_lane == LaneWidth'(l) && !kill),
         .update_slot_i  (update_slot),
         .update_i       (update),
@@ -419,7 +419,7 @@ module olt_ctx
   channel_vec_t late_clear;
   channel_vec_t refused_clear;
   logic arm_early_valid;
-  olt_int_class_e arm_early_class;
+  olt_int_len_t arm_early_int_len;
   logic event_valid;
   logic [ChannelWidth-1:0] event_channel;
   logic event_go;
@@ -446,13 +446,13 @@ module olt_ctx
       .event_go_o      (event_go),
       .event_arm_o     (event_arm),
       .loaded_i        (loaded),
-      .run_len_i       (run_len),
+      .run_min_int_i   (run_min_int),
       .load_done_i     (start_done),
       .load_slot_i     (start_slot),
       .load_refused_i  (start_refused),
-      .load_len_i      (start_len),
+      .load_min_int_i  (start_min_int),
       .arm_early_o     (arm_early_valid),
-      .early_class_o   (arm_early_class),
+      .early_int_len_o (arm_early_int_len),
       .latency_max_i   (latency_max),
       .latency_read_o  (latency_read),
       .shadow_ready_i  (shadow_ready),
@@ -489,50 +489,50 @@ module olt_ctx
 
   // Channel flags and control events
   olt_ctx_flags u_flags (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .kill_i           (kill),
-      .slot_i           (slot_i),
-      .take_go_i        (take_go),
-      .take_stop_i      (take_stop),
-      .commit_done_i    (commit_done),
-      .commit_slot_i    (commit_slot),
-      .start_done_i     (start_done),
-      .start_late_i     (start_late),
-      .start_short_i    (start_short),
-      .start_len_i      (start_len),
-      .start_slot_i     (start_slot),
-      .starting_i       (starting),
-      .active_i         (active),
-      .event_valid_i    (event_valid),
-      .event_channel_i  (event_channel),
-      .event_go_i       (event_go),
-      .event_arm_i      (event_arm),
-      .pool_write_i     (pool_write),
-      .pool_write_en_i  (pool_write_en),
-      .late_clear_i     (late_clear),
-      .refused_clear_i  (refused_clear),
-      .arm_early_i      (arm_early_valid),
-      .arm_early_class_i(arm_early_class),
-      .handoff_we_i     (handoff_we),
-      .handoff_channel_i(handoff_channel_q),
-      .commit_taken_i   (commit_taken_i),
-      .go_pend_o        (go_pend),
-      .stop_pend_o      (stop_pend),
-      .arm_o            (arm_set),
-      .arm_ready_o      (arm_ready),
-      .pool_o           (pool),
-      .late_o           (late),
-      .refused_o        (refused),
-      .loaded_o         (loaded),
-      .run_len_o        (run_len),
-      .arm_early_o      (arm_early),
-      .arm_class_o      (arm_class),
-      .go_o             (go_visible),
-      .stopping_o       (stopping),
-      .events_busy_o    (events_busy),
-      .late_start_o     (late_start_o),
-      .refused_irq_o    (refused_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .kill_i             (kill),
+      .slot_i             (slot_i),
+      .take_go_i          (take_go),
+      .take_stop_i        (take_stop),
+      .commit_done_i      (commit_done),
+      .commit_slot_i      (commit_slot),
+      .start_done_i       (start_done),
+      .start_late_i       (start_late),
+      .start_short_i      (start_short),
+      .start_min_int_i    (start_min_int),
+      .start_slot_i       (start_slot),
+      .starting_i         (starting),
+      .active_i           (active),
+      .event_valid_i      (event_valid),
+      .event_channel_i    (event_channel),
+      .event_go_i         (event_go),
+      .event_arm_i        (event_arm),
+      .pool_write_i       (pool_write),
+      .pool_write_en_i    (pool_write_en),
+      .late_clear_i       (late_clear),
+      .refused_clear_i    (refused_clear),
+      .arm_early_i        (arm_early_valid),
+      .arm_early_int_len_i(arm_early_int_len),
+      .handoff_we_i       (handoff_we),
+      .handoff_channel_i  (handoff_channel_q),
+      .commit_taken_i     (commit_taken_i),
+      .go_pend_o          (go_pend),
+      .stop_pend_o        (stop_pend),
+      .arm_o              (arm_set),
+      .arm_ready_o        (arm_ready),
+      .pool_o             (pool),
+      .late_o             (late),
+      .refused_o          (refused),
+      .loaded_o           (loaded),
+      .run_min_int_o      (run_min_int),
+      .arm_early_o        (arm_early),
+      .arm_int_len_o      (arm_int_len),
+      .go_o               (go_visible),
+      .stopping_o         (stopping),
+      .events_busy_o      (events_busy),
+      .late_start_o       (late_start_o),
+      .refused_irq_o      (refused_o)
   );
 
   // Latency maximum and merge probe

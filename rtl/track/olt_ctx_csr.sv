@@ -32,14 +32,14 @@ module olt_ctx_csr
 
     // Short-integration check of an ARM: the running L of a loaded channel, or a load in
     // its last stage now, and the record of an ARM accepted before the load
-    input  logic           [NumLanes-1:0][ NumSlots-1:0] loaded_i,
-    input  olt_len_class_e [NumLanes-1:0][ NumSlots-1:0] run_len_i,
-    input  logic           [NumLanes-1:0]                load_done_i,
-    input  logic           [NumLanes-1:0][SlotWidth-1:0] load_slot_i,
-    input  logic           [NumLanes-1:0]                load_refused_i,
-    input  olt_len_class_e [NumLanes-1:0]                load_len_i,
-    output logic                                         arm_early_o,
-    output olt_int_class_e                               early_class_o,
+    input  logic         [NumLanes-1:0][ NumSlots-1:0] loaded_i,
+    input  olt_min_int_t [NumLanes-1:0][ NumSlots-1:0] run_min_int_i,
+    input  logic         [NumLanes-1:0]                load_done_i,
+    input  logic         [NumLanes-1:0][SlotWidth-1:0] load_slot_i,
+    input  logic         [NumLanes-1:0]                load_refused_i,
+    input  olt_min_int_t [NumLanes-1:0]                load_min_int_i,
+    output logic                                       arm_early_o,
+    output olt_int_len_t                               early_int_len_o,
 
     // Latency maximum
     input  logic [LatencyWidth-1:0] latency_max_i,
@@ -302,26 +302,26 @@ module olt_ctx_csr
   /* verilator lint_off UNUSEDSIGNAL */
   olt_desc_t arm_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  olt_int_class_e arm_int;
+  olt_int_len_t arm_int_len;
   logic arm_same_load;
-  olt_len_class_e arm_len;
+  olt_min_int_t arm_min_int;
   logic arm_checked;
   logic arm_short;
   logic arm_refused;
 
   assign arm_desc = desc_from_words(row_i);
-  assign arm_int = int_class(arm_desc.update.int_len);
+  assign arm_int_len = effective_int_len(arm_desc.update.int_len);
   assign arm_same_load = load_done_i[lane_q] && load_slot_i[lane_q] == slot_q;
-  assign arm_len = arm_same_load ? load_len_i[lane_q] : run_len_i[lane_q][slot_q];
+  assign arm_min_int = arm_same_load ? load_min_int_i[lane_q] : run_min_int_i[lane_q][slot_q];
   assign arm_checked = arm_same_load || loaded_i[lane_q][slot_q];
-  assign arm_short = arm_checked && integration_short(arm_int, arm_len);
+  assign arm_short = arm_checked && integration_short(arm_int_len, arm_min_int);
   assign arm_refused = (arm_same_load && load_refused_i[lane_q]) || !flat_go[channel_q] ||
       arm_short;
   assign arm_fetch_done_o = csr_state_q == CsrData && ctrl_q && !arm_refused;
 
-  // An ARM accepted before the load leaves its INT_LEN class for the load to check
+  // An ARM accepted before the load leaves its INT_LEN for the load to check
   assign arm_early_o = arm_fetch_done_o && !arm_checked;
-  assign early_class_o = arm_int;
+  assign early_int_len_o = arm_int_len;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

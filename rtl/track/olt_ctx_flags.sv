@@ -9,18 +9,18 @@ module olt_ctx_flags
     input logic kill_i,
 
     // Lane links
-    input logic           [SlotWidth-1:0]                slot_i,
-    input logic           [ NumLanes-1:0]                take_go_i,
-    input logic           [ NumLanes-1:0]                take_stop_i,
-    input logic           [ NumLanes-1:0]                commit_done_i,
-    input logic           [ NumLanes-1:0][SlotWidth-1:0] commit_slot_i,
-    input logic           [ NumLanes-1:0]                start_done_i,
-    input logic           [ NumLanes-1:0]                start_late_i,
-    input logic           [ NumLanes-1:0]                start_short_i,
-    input olt_len_class_e [ NumLanes-1:0]                start_len_i,
-    input logic           [ NumLanes-1:0][SlotWidth-1:0] start_slot_i,
-    input logic           [ NumLanes-1:0][ NumSlots-1:0] starting_i,
-    input logic           [ NumLanes-1:0][ NumSlots-1:0] active_i,
+    input logic         [SlotWidth-1:0]                slot_i,
+    input logic         [ NumLanes-1:0]                take_go_i,
+    input logic         [ NumLanes-1:0]                take_stop_i,
+    input logic         [ NumLanes-1:0]                commit_done_i,
+    input logic         [ NumLanes-1:0][SlotWidth-1:0] commit_slot_i,
+    input logic         [ NumLanes-1:0]                start_done_i,
+    input logic         [ NumLanes-1:0]                start_late_i,
+    input logic         [ NumLanes-1:0]                start_short_i,
+    input olt_min_int_t [ NumLanes-1:0]                start_min_int_i,
+    input logic         [ NumLanes-1:0][SlotWidth-1:0] start_slot_i,
+    input logic         [ NumLanes-1:0][ NumSlots-1:0] starting_i,
+    input logic         [ NumLanes-1:0][ NumSlots-1:0] active_i,
 
     // Register writes
     input logic                                  event_valid_i,
@@ -32,9 +32,9 @@ module olt_ctx_flags
     input logic [    NumLanes-1:0][NumSlots-1:0] late_clear_i,
     input logic [    NumLanes-1:0][NumSlots-1:0] refused_clear_i,
 
-    // ARM accepted before the load, with the class of its INT_LEN, on the event channel
-    input logic           arm_early_i,
-    input olt_int_class_e arm_early_class_i,
+    // ARM accepted before the load, with its INT_LEN, on the event channel
+    input logic         arm_early_i,
+    input olt_int_len_t arm_early_int_len_i,
 
     // Hand-off and loop engine commits
     input logic                                 handoff_we_i,
@@ -42,22 +42,22 @@ module olt_ctx_flags
     input olt_commit_taken_t                    commit_taken_i,
 
     // Flags
-    output logic           [NumLanes-1:0][NumSlots-1:0] go_pend_o,
-    output logic           [NumLanes-1:0][NumSlots-1:0] stop_pend_o,
-    output logic           [NumLanes-1:0][NumSlots-1:0] arm_o,
-    output logic           [NumLanes-1:0][NumSlots-1:0] arm_ready_o,
-    output logic           [NumLanes-1:0][NumSlots-1:0] pool_o,
-    output logic           [NumLanes-1:0][NumSlots-1:0] late_o,
-    output logic           [NumLanes-1:0][NumSlots-1:0] refused_o,
-    output logic           [NumLanes-1:0][NumSlots-1:0] loaded_o,
-    output olt_len_class_e [NumLanes-1:0][NumSlots-1:0] run_len_o,
-    output logic           [NumLanes-1:0][NumSlots-1:0] arm_early_o,
-    output olt_int_class_e [NumLanes-1:0][NumSlots-1:0] arm_class_o,
-    output logic           [NumLanes-1:0][NumSlots-1:0] go_o,
-    output logic           [NumLanes-1:0][NumSlots-1:0] stopping_o,
-    output logic                                        events_busy_o,
-    output logic                                        late_start_o,
-    output logic                                        refused_irq_o
+    output logic         [NumLanes-1:0][NumSlots-1:0] go_pend_o,
+    output logic         [NumLanes-1:0][NumSlots-1:0] stop_pend_o,
+    output logic         [NumLanes-1:0][NumSlots-1:0] arm_o,
+    output logic         [NumLanes-1:0][NumSlots-1:0] arm_ready_o,
+    output logic         [NumLanes-1:0][NumSlots-1:0] pool_o,
+    output logic         [NumLanes-1:0][NumSlots-1:0] late_o,
+    output logic         [NumLanes-1:0][NumSlots-1:0] refused_o,
+    output logic         [NumLanes-1:0][NumSlots-1:0] loaded_o,
+    output olt_min_int_t [NumLanes-1:0][NumSlots-1:0] run_min_int_o,
+    output logic         [NumLanes-1:0][NumSlots-1:0] arm_early_o,
+    output olt_int_len_t [NumLanes-1:0][NumSlots-1:0] arm_int_len_o,
+    output logic         [NumLanes-1:0][NumSlots-1:0] go_o,
+    output logic         [NumLanes-1:0][NumSlots-1:0] stopping_o,
+    output logic                                      events_busy_o,
+    output logic                                      late_start_o,
+    output logic                                      refused_irq_o
 );
 
   `include "olt_assert.svh"
@@ -90,8 +90,8 @@ module olt_ctx_flags
   channel_vec_t stopping_q;
   channel_vec_t refused_q;
   channel_vec_t arm_early_q;
-  olt_int_class_e [NumLanes-1:0][NumSlots-1:0] arm_class_q;
-  olt_len_class_e [NumLanes-1:0][NumSlots-1:0] run_len_q;
+  olt_int_len_t [NumLanes-1:0][NumSlots-1:0] arm_int_len_q;
+  olt_min_int_t [NumLanes-1:0][NumSlots-1:0] run_min_int_q;
 
   assign go_pend_o = go_pend_q;
   assign stop_pend_o = stop_pend_q;
@@ -102,8 +102,8 @@ module olt_ctx_flags
   assign stopping_o = stopping_q;
   assign refused_o = refused_q;
   assign arm_early_o = arm_early_q;
-  assign arm_class_o = arm_class_q;
-  assign run_len_o = run_len_q;
+  assign arm_int_len_o = arm_int_len_q;
+  assign run_min_int_o = run_min_int_q;
 
   // A channel has loaded from its load until its stop or a new start is on its way
   assign loaded_o = active_i & ~stop_pend_q & ~stopping_q & ~go_pend_q;
@@ -284,8 +284,8 @@ module olt_ctx_flags
       stopping_q <= '0;
       refused_q <= '0;
       arm_early_q <= '0;
-      arm_class_q <= '0;
-      run_len_q <= '0;
+      arm_int_len_q <= '0;
+      run_min_int_q <= '0;
     end else begin
       go_pend_q <= go_next;
       stop_pend_q <= stop_next;
@@ -297,12 +297,12 @@ module olt_ctx_flags
       refused_q <= refused_next;
       arm_early_q <= arm_early_next;
       if (arm_early_i) begin
-        arm_class_q[channel_lane(event_channel_i)][channel_slot(event_channel_i)] <=
-            arm_early_class_i;
+        arm_int_len_q[channel_lane(event_channel_i)][channel_slot(event_channel_i)] <=
+            arm_early_int_len_i;
       end
       for (int unsigned l = 0; l < NumLanes; l++) begin
         if (start_done_i[l] && !start_late_i[l] && !start_short_i[l]) begin
-          run_len_q[l][start_slot_i[l]] <= start_len_i[l];
+          run_min_int_q[l][start_slot_i[l]] <= start_min_int_i[l];
         end
       end
     end

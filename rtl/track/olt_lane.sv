@@ -21,32 +21,32 @@ module olt_lane
     input logic                           meas_en_i,
 
     // Channel control in the read stage
-    input  logic                           go_i,
-    input  logic                           stop_i,
-    input  logic                           arm_i,
-    output logic                           take_go_o,
-    output logic                           take_stop_o,
-    output logic                           commit_done_o,
-    output logic           [SlotWidth-1:0] commit_slot_o,
-    output logic                           start_done_o,
-    output logic                           start_late_o,
-    output logic                           start_short_o,
-    output olt_len_class_e                 start_len_o,
-    output logic           [SlotWidth-1:0] start_slot_o,
-    output olt_ch_state_e  [ NumSlots-1:0] state_o,
-    output logic           [ NumSlots-1:0] starting_o,
+    input  logic                          go_i,
+    input  logic                          stop_i,
+    input  logic                          arm_i,
+    output logic                          take_go_o,
+    output logic                          take_stop_o,
+    output logic                          commit_done_o,
+    output logic          [SlotWidth-1:0] commit_slot_o,
+    output logic                          start_done_o,
+    output logic                          start_late_o,
+    output logic                          start_short_o,
+    output olt_min_int_t                  start_min_int_o,
+    output logic          [SlotWidth-1:0] start_slot_o,
+    output olt_ch_state_e [ NumSlots-1:0] state_o,
+    output logic          [ NumSlots-1:0] starting_o,
 
     // Staged start, armed fields and the start count write-back
-    input  olt_stage_t                      stage_i,
-    output logic                            stage_take_o,
-    input  logic                            armed_we_i,
-    input  logic           [ SlotWidth-1:0] armed_slot_i,
-    input  olt_armed_t                      armed_i,
-    output logic                            count_we_o,
-    output logic           [ SlotWidth-1:0] count_slot_o,
-    output logic           [CountWidth-1:0] count_o,
-    input  logic           [  NumSlots-1:0] arm_early_i,
-    input  olt_int_class_e [  NumSlots-1:0] arm_class_i,
+    input  olt_stage_t                    stage_i,
+    output logic                          stage_take_o,
+    input  logic                          armed_we_i,
+    input  logic         [ SlotWidth-1:0] armed_slot_i,
+    input  olt_armed_t                    armed_i,
+    output logic                          count_we_o,
+    output logic         [ SlotWidth-1:0] count_slot_o,
+    output logic         [CountWidth-1:0] count_o,
+    input  logic         [  NumSlots-1:0] arm_early_i,
+    input  olt_int_len_t [  NumSlots-1:0] arm_int_len_i,
 
     // Loop updates
     input logic                         update_we_i,
@@ -129,7 +129,7 @@ module olt_lane
   logic s6_late;
   logic s6_short;
   logic s6_refused;
-  olt_len_class_e s6_len;
+  olt_min_int_t s6_min_int;
   pass_t p6_q;
 
   olt_lane_read u_read (
@@ -439,10 +439,10 @@ module olt_lane
       .s6_sig_o       (s6_start_sig),
       .s6_slot_i      (stage_slot[6]),
       .arm_early_i    (arm_early_i),
-      .arm_class_i    (arm_class_i),
+      .arm_int_len_i  (arm_int_len_i),
       .s6_late_o      (s6_late),
       .s6_short_o     (s6_short),
-      .s6_len_o       (s6_len),
+      .s6_min_int_o   (s6_min_int),
       .s6_count_we_o  (s6_count_we)
   );
 
@@ -611,7 +611,7 @@ module olt_lane
   assign s6_refused = s6_late || s6_short;
   assign start_late_o = s6_late;
   assign start_short_o = s6_short;
-  assign start_len_o = s6_len;
+  assign start_min_int_o = s6_min_int;
   assign start_slot_o = stage_slot[6];
   assign count_we_o = p6_q.valid && p6_q.load && !s6_refused && s6_count_we;
   assign count_slot_o = stage_slot[6];

@@ -26,17 +26,17 @@ module olt_lane_start
     input  logic       [CountWidth-1:0] s5_lead_count_i,
     output olt_armed_t                  s5_update_o,
 
-    // Stage 6: start values and the late and short checks, with the class of INT_LEN that
+    // Stage 6: start values and the late and short checks, with the INT_LEN that
     // an ARM accepted before the load carries
-    input  logic           [SlotWidth-1:0] s6_slot_i,
-    input  logic           [ NumSlots-1:0] arm_early_i,
-    input  olt_int_class_e [ NumSlots-1:0] arm_class_i,
-    output olt_ctx_dyn_t                   s6_dyn_o,
-    output olt_ctx_sig_t                   s6_sig_o,
-    output logic                           s6_late_o,
-    output logic                           s6_short_o,
-    output olt_len_class_e                 s6_len_o,
-    output logic                           s6_count_we_o
+    input  logic         [SlotWidth-1:0] s6_slot_i,
+    input  logic         [ NumSlots-1:0] arm_early_i,
+    input  olt_int_len_t [ NumSlots-1:0] arm_int_len_i,
+    output olt_ctx_dyn_t                 s6_dyn_o,
+    output olt_ctx_sig_t                 s6_sig_o,
+    output logic                         s6_late_o,
+    output logic                         s6_short_o,
+    output olt_min_int_t                 s6_min_int_o,
+    output logic                         s6_count_we_o
 );
 
   `include "olt_assert.svh"
@@ -123,13 +123,13 @@ module olt_lane_start
 
   always_ff @(posedge clk_i) begin
     own_short_q <= start.code_len == '0 || integration_short(
-        int_class(stage_i.update.int_len), len_class(start.code_len)
+        effective_int_len(stage_i.update.int_len), min_int_len(start.code_len)
     );
-    s6_len_o <= len_class(start.code_len);
+    s6_min_int_o <= min_int_len(start.code_len);
   end
 
   assign s6_short_o = own_short_q || (arm_early_i[s6_slot_i] && integration_short(
-      arm_class_i[s6_slot_i], s6_len_o
+      arm_int_len_i[s6_slot_i], s6_min_int_o
   ));
   assign s6_count_we_o = !start_at_count_q;
 

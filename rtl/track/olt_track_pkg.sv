@@ -180,45 +180,41 @@ package olt_track_pkg;
   // Pipeline stages of a lane, from the read stage to the last write-back
   localparam int unsigned NumStages = 10;
 
+  // Shortest integration in chips, so that one channel's dumps are at least 76 frames apart
+  localparam int unsigned MinIntChips = 20;
+
   // Shadow descriptor words of one channel
   typedef logic [NumDescWords-1:0][31:0] olt_desc_words_t;
 
-  // Code length of a running channel, where it can make an integration short
-  typedef enum logic [1:0] {
-    LenLong  = 2'd0,
-    LenOne   = 2'd1,
-    LenTwo   = 2'd2,
-    LenThree = 2'd3
-  } olt_len_class_e;
+  // Smallest INT_LEN that a running code length allows, and an INT_LEN as the rule reads it
+  typedef logic [EpochWidth-1:0] olt_min_int_t;
+  typedef logic [EpochWidth-1:0] olt_int_len_t;
 
-  // INT_LEN as far as the short-integration rule tells values apart
-  typedef enum logic [1:0] {
-    IntZero  = 2'd0,
-    IntOne   = 2'd1,
-    IntShort = 2'd2,
-    IntLong  = 2'd3
-  } olt_int_class_e;
-
-  // Classify L; a length of 0 never runs, because its start is refused
-  function automatic olt_len_class_e len_class(logic [ChipWidth-1:0] code_len);
-    return code_len < ChipWidth'(4) ? olt_len_class_e'(code_len[1:0]) : LenLong;
-  endfunction
-
-  function automatic olt_int_class_e int_class(logic [EpochWidth-1:0] int_len);
-    if (int_len == '0) begin
-      return IntZero;
-    end else if (int_len == EpochWidth'(1)) begin
-      return IntOne;
-    end else if (int_len < EpochWidth'(4)) begin
-      return IntShort;
+  // Find the smallest INT_LEN for which INT_LEN x L reaches MinIntChips (the table is for 20); a
+  // length of 0 never runs, because its start is refused
+  function automatic olt_min_int_t min_int_len(logic [ChipWidth-1:0] code_len);
+    if (code_len >= ChipWidth'(MinIntChips)) begin
+      return olt_min_int_t'(1);
     end
-    return IntLong;
+    case (code_len[4:0])
+      5'd0, 5'd1: return olt_min_int_t'(20);
+      5'd2: return olt_min_int_t'(10);
+      5'd3: return olt_min_int_t'(7);
+      5'd4: return olt_min_int_t'(5);
+      5'd5, 5'd6: return olt_min_int_t'(4);
+      5'd7, 5'd8, 5'd9: return olt_min_int_t'(3);
+      default: return olt_min_int_t'(2);
+    endcase
   endfunction
 
-  // INT_LEN x L below 4 chips
-  function automatic logic integration_short(olt_int_class_e int_len, olt_len_class_e len);
-    return int_len == IntZero || (len != LenLong && int_len == IntOne) ||
-        (len == LenOne && int_len == IntShort);
+  // Take an INT_LEN of 0 as 1
+  function automatic olt_int_len_t effective_int_len(logic [EpochWidth-1:0] int_len);
+    return int_len == '0 ? olt_int_len_t'(1) : int_len;
+  endfunction
+
+  // INT_LEN x L below MinIntChips
+  function automatic logic integration_short(olt_int_len_t int_len, olt_min_int_t min_int);
+    return int_len < min_int;
   endfunction
 
   // Lane of a channel, exact for channels below 128
