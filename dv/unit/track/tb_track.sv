@@ -1133,13 +1133,13 @@ module tb_track;
       csr_write(CtxBase + 'h44, 32'h0008_0000);
       csr_write(CtxBase + 'h24, 32'h0008_0000);
 
-      // An ARM written before the load with INT_LEN 1 and L = 2 refuses the start, unless
+      // An ARM written before the load with INT_LEN 9 and L = 2 refuses the start, unless
       // the load came first and the ARM was refused at its write
       base = DescBase + 52 * DescStride;
-      setup_channel(11, 52, 1'b0, 2, 0, 1'b0, 3, 2, 1'b0, frame_count + 300, 0, 32'h0, 32'h0,
+      setup_channel(11, 52, 1'b0, 2, 0, 1'b0, 3, 10, 1'b0, frame_count + 300, 0, 32'h0, 32'h0,
                     32'sd1, 32'h1000_0000, 0, 0);
       csr_write(base, 32'h1);
-      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd1, 6'd0, 2'b00});
+      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd9, 6'd0, 2'b00});
       begin
         logic [31:0] unused_rdata;
         logic arm_err;
@@ -1162,8 +1162,8 @@ module tb_track;
       csr_write(base, 32'h0);
       repeat (40) @(posedge clk);
 
-      // An ARM written before the load with INT_LEN 2 and L = 2 is accepted
-      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd2, 6'd0, 2'b00});
+      // An ARM written before the load with INT_LEN 10 and L = 2 is accepted
+      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd10, 6'd0, 2'b00});
       csr_write(base, 32'h1);
       csr_write(base, 32'h3);
       repeat (200) @(posedge clk);
@@ -1179,7 +1179,7 @@ module tb_track;
       // An ARM after the load is refused at its write when short, accepted when not
       csr_write(base, 32'h1);
       repeat (200) @(posedge clk);
-      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd1, 6'd0, 2'b00});
+      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd9, 6'd0, 2'b00});
       csr_write(base, 32'h3, 1'b1);
       csr_read(base, value);
       checks++;
@@ -1187,7 +1187,7 @@ module tb_track;
         $display("ERROR: CH_CTRL 0x%08h after a refused ARM", value);
         errors++;
       end
-      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd2, 6'd0, 2'b00});
+      csr_write(base + 'h48, {6'd0, 1'b0, 1'b0, 2'd0, 6'd3, 3'd0, 5'd10, 6'd0, 2'b00});
       csr_write(base, 32'h3);
       csr_read(base, value);
       checks++;
