@@ -63,7 +63,9 @@ For an LFSR code the generator steps from chip 0 to the pass's first chip
 one half-chip per cycle. For a memory code it starts at the right word and
 keeps a four-word FIFO filled over the code SRAM port. A request stays on
 the port until it is taken, even across a restart, and a response from an
-older start is dropped by its generation in the tag.
+older start is dropped by its generation in the tag. The FIFO depth follows
+from the arbiter's worst rate of one grant in eight cycles (see `Acquisition
+replica FIFO`_).
 
 Cell array
 ~~~~~~~~~~
@@ -247,14 +249,17 @@ The capture of 10 ms of signal comes before these cycles and is not part of
 the figure. In the same run the clock of the replay path and cells was
 enabled for 1,724,569 cycles between the start and done, so it stayed off
 during the capture, and it was off at done.
+The bench's code SRAM port grants one cycle in eight. The figures are the
+same as with one cycle in four, because the replica FIFO keeps the replay
+fed at either rate.
 
 Unit testbench
 ~~~~~~~~~~~~~~
 
 The unit testbench in ``dv/unit/acq`` drives ``olt_acq`` through a small
 SystemVerilog wrapper (``tb_acq.sv``) and a C++ harness (``tb_acq.cpp``)
-that models the frame source, the code SRAM port (one cycle in four,
-in-order answers) and the channel pool. ``acq_model.py`` generates the
+that models the frame source, the code SRAM port (one cycle in eight,
+the arbiter's worst case, with in-order answers) and the channel pool. ``acq_model.py`` generates the
 signals (C/A Gold codes, a 511-chip m-sequence, carrier and code Doppler,
 noise at a set C/N0, 3-bit quantization at 40 Msps) and computes the
 expected results from the specification: the capture from the reported

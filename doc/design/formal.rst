@@ -104,7 +104,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - ARB_T
+     - 3 s
      - ``formal``
    * - ``arb_grant_requested_a``
      - Arbiter
@@ -112,7 +112,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - ARB_T
+     - 3 s
      - ``formal``
    * - ``arb_lane_cycle_a``
      - Arbiter
@@ -120,7 +120,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - ARB_T
+     - 3 s
      - ``formal``
    * - ``arb_shared_cycle_a``
      - Arbiter
@@ -129,7 +129,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - ARB_T
+     - 3 s
      - ``formal``
    * - ``arb_shared_turn_a``
      - Arbiter
@@ -138,7 +138,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - ARB_T
+     - 3 s
      - ``formal``
    * - ``arb_lane_cycle_unused_a``
      - Arbiter
@@ -147,7 +147,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - ARB_T
+     - 3 s
      - ``formal``
    * - ``arb_lane_wait_a``
      - Arbiter
@@ -156,7 +156,7 @@ runs in the same call.
      - pdr
      - Unbounded, each lane
      - Pass
-     - ARB_T
+     - 3 s
      - ``formal``
    * - ``arb_acq_wait_a``, ``arb_apb_wait_a``
      - Arbiter
@@ -165,7 +165,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - ARB_T
+     - 3 s
      - ``formal``
    * - ``arb_lane_wait_reached_c``, ``arb_acq_wait_reached_c``,
        ``arb_apb_wait_reached_c``
@@ -173,8 +173,8 @@ runs in the same call.
      - The waits of 10, 7 and 7 cycles occur, so the bounds are tight
      - yices
      - 32 cycles
-     - Reached at steps ARB_STEPS
-     - ARB_C
+     - Reached at steps 14, 13 and 9
+     - 2 s
      - ``formal``
    * - ``apb_code_stall_a``
      - APB window
@@ -184,15 +184,15 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - APB_T
+     - 37 s
      - ``formal``
    * - ``apb_code_stall_reached_c``
      - APB window
      - A transfer with 10 wait states occurs
      - yices
      - 24 cycles
-     - Reached at step APB_STEP
-     - APB_C
+     - Reached at step 13
+     - 1 s
      - ``formal``
    * - ``rep_primed_a``
      - Replica
@@ -200,7 +200,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - REP_P
+     - 175 s
      - ``formal``
    * - ``rep_keeps_up_a``
      - Replica
@@ -209,7 +209,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - REP_K
+     - 86 s
      - ``formal``
    * - ``dq_first_once_a``, ``dq_second_once_a``
      - Dump queue
@@ -218,7 +218,7 @@ runs in the same call.
      - bmc3
      - 12 cycles
      - Pass
-     - DQ_T
+     - 24 s
      - ``formal``
    * - ``dq_order_a``
      - Dump queue
@@ -227,7 +227,7 @@ runs in the same call.
      - bmc3
      - 12 cycles
      - Pass
-     - DQ_T
+     - 24 s
      - ``formal``
    * - ``cm_rsp_in_order_a``
      - Code SRAM
@@ -448,11 +448,14 @@ runs in the same call.
      - ``formal``
 
 The task times are those of the ``formal_proofs`` printout. Tasks of one
-``.sby`` file run two at a time. A full ``make formal`` took 8 minutes 36
+``.sby`` file run two at a time. A full ``make formal`` took 11 minutes 44
 seconds on two cores of a machine that other jobs kept loaded (load average
-about 12 on 8 cores): 4 minutes 38 seconds for the proofs, most of it in the
-AXI write-manager tasks, and the rest for building and running the two unit
-testbenches.
+about 7 to 11 on 8 cores), most of it in the AXI write-manager and replica
+tasks, and the rest for building and running the two unit testbenches. The
+rows of the arbiter, APB window, replica and dump queue give the times of
+that run, and the other rows those of an earlier run. ``make formal_sva``
+at seed 1 ran its 200,000 cycles with no failing assertion, and the dump
+queue took 60,259 dumps in it.
 
 Bounds at the ports
 ~~~~~~~~~~~~~~~~~~~
@@ -681,6 +684,12 @@ that the new proofs can fail:
        before this change)
      - ``arb_apb_wait_a`` fails at step 10 and ``apb_code_stall_a`` at
        step 18
+   * - ``olt_dump_queue.sv``
+     - Lanes of one head entry read highest first
+     - ``abc bmc3`` finds a failure in 12 s, after which SymbiYosys stops
+       while converting the trace, so the runner reports all three ``dq_*``
+       properties as ERROR. In ``make formal_sva`` (20,000 cycles, seed 1)
+       the checker's ``dq_order_a`` fails 2,013 times
 
 Open issue found by the checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -230,9 +230,10 @@ module olt_acq_replica
   end
 
   // The code SRAM grants acquisition at least one cycle in eight, which these rely on
-  `OLT_ASSERT(rep_primed_a,
-              mem_running && pop && pops_q == 2'd2 |-> primed_q
-              || fifo_count_q == FifoCountWidth'(ReplicaFifoDepth), clk_i, rst_ni)
+  `OLT_ASSERT(
+      rep_primed_a,
+      mem_running && pop && pops_q == 2'd2 |-> primed_q || fifo_count_q == FifoCountWidth'(ReplicaFifoDepth),
+      clk_i, rst_ni)
   `OLT_ASSERT(rep_keeps_up_a, mem_running && primed_q |-> valid_o, clk_i, rst_ni)
 `endif
 

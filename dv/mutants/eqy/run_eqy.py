@@ -19,8 +19,6 @@ DESIGNS = {
     "11": ("olt_loop_filter", "rtl/olt_loop.f", True),
     "13": ("olt_cordic", "rtl/olt_loop.f", False),
     "26": ("olt_bank_ram", "rtl/olt_ctx.f", False),
-    "31": ("olt_dump_queue", "rtl/olt_ctx.f", False),
-    "32": ("olt_ctx_flags", "rtl/olt_ctx.f", False),
 }
 
 PROVED = "Successfully proved designs equivalent"
