@@ -103,6 +103,14 @@ Tests not run, failing or weak
        The loop engine scales the FLL and the C/N0 as if a code period were
        1 ms, so the loops run with gains that do not suit these periods;
        dumps still match the model bit for bit.
+   * - Platform lane-load limit
+     - ``platform_test`` fails a load of 96 lane requests that takes more
+       than 130 cycles from the requests to the last answer. The figure
+       depends on where in the group of four the requests start: with
+       acquisition requesting in every cycle, 96 requests started at
+       another position in the group took 131 cycles in a trial run, while
+       each request still met its own bound. The suite's cases start where the
+       load takes 130 cycles or less.
    * - Coverage figures
      - ``make coverage`` measures line, branch and cover-point coverage of
        the top-level tests only; the unit benches are not built for
