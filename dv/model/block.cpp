@@ -83,13 +83,13 @@ Block::GoResult Block::go(int c, uint64_t cycle) {
     refused[c] = refused[c] || short_start;
     return GoResult::kLate;
   }
-  if (short_start) {
-    refused[c] = true;
-    return GoResult::kRefused;
-  }
   if (!desc.start.start_at_count) {
     shadow_[c].start.start_count = start;
     desc.start.start_count = start;
+  }
+  if (short_start) {
+    refused[c] = true;
+    return GoResult::kRefused;
   }
   control_[c].emplace(frame, Control{0, desc, start});
   running_[c] = true;

@@ -64,7 +64,9 @@ int32_t saturating_add(int32_t acc, int32_t value, bool* saturated) {
 
 // Channel
 
-bool short_integration(int int_len, int code_len) { return int_len * code_len < kMinIntegrationChips; }
+bool short_integration(int int_len, int code_len) {
+  return (int_len == 0 ? 1 : int_len) * code_len < kMinIntegrationChips;
+}
 
 Channel::Channel(int index, const CodeMemory* memory, const Options* options)
     : index_(index), memory_(memory), options_(options ? options : &default_options()) {}

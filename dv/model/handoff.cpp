@@ -38,10 +38,6 @@ Descriptor handoff_descriptor(const HandoffInput& in) {
   d.update.code_rate = rate;
   d.update.load_carr = true;
   d.update.load_code = true;
-
-  // Clear the fields that the hand-off registers do not carry
-  d.update.code_ms = 0;
-  d.update.loop.fli_thresh = 0;
   return d;
 }
 

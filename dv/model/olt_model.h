@@ -36,8 +36,8 @@ constexpr int kDescriptorClearCycles = 48;
 // reads S, and a refused late start reads idle with CH_LATE set, by then.
 constexpr int kStartLoadCycles = 200;
 
-// A start or ARM whose INT_LEN x L is below this many chips is refused
-constexpr int kMinIntegrationChips = 4;
+// A start or ARM whose INT_LEN x L is below this many chips is refused, INT_LEN 0 taken as 1
+constexpr int kMinIntegrationChips = 20;
 bool short_integration(int int_len, int code_len);
 
 // ARM stays set until the loop engine has taken the dump that ends the committed integration,
@@ -280,7 +280,7 @@ struct HandoffInput {
   uint32_t code_step = 0;   // HO_CODE_STEP
   uint32_t carr_rate = 0;   // HO_CARR_RATE
   uint32_t carr_step = 0;   // HO_CARR_STEP
-  UpdateGroup update;       // INT_LEN, SPACING, modes from HO_UPD and HO_LOOP_CFG0 to 5
+  UpdateGroup update;       // INT_LEN, SPACING, modes, CODE_MS from HO_UPD and HO_LOOP_CFG0 to 6
 };
 constexpr uint64_t kHandoffLead = 4096;
 Descriptor handoff_descriptor(const HandoffInput& in);

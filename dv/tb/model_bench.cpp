@@ -265,16 +265,16 @@ void ModelBench::process_slot(uint64_t cycle) {
           ch_refused_[c / 32] |= 1u << (c % 32);
           irq_status_ |= regmap::kIrqRefused;
         }
+        if (!desc.start.start_at_count) {
+          desc_[c][0x34 / 4] = uint32_t(start);
+          desc_[c][0x38 / 4] = uint32_t(start >> 32);
+        }
         if (late || short_start) {
           ch_ctrl_[c] = 0;
           while (!control_[c].empty() && control_[c].front().kind == 2) control_[c].pop_front();
           continue;
         }
         loaded_len_[c] = desc.start.code_len;
-        if (!desc.start.start_at_count) {
-          desc_[c][0x34 / 4] = uint32_t(start);
-          desc_[c][0x38 / 4] = uint32_t(start >> 32);
-        }
         channel.start(desc, start);
       } else if (control.kind == 1) {
         channel.stop();

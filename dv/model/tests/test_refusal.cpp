@@ -31,90 +31,121 @@ void run_frames(Block& b, uint64_t from, uint64_t to) {
 
 uint64_t read_cycle(int c, uint64_t frame) { return kFrame0 + 12 * frame + 24 + c % 12; }
 
+int count_dumps(const Block& b, int c, int int_len) {
+  int number = 0;
+  for (const Dump& d : b.dumps) number += d.channel == c && d.int_len == int_len;
+  return number;
+}
+
 }  // namespace
+
+MODEL_TEST(refusal_short_predicate) {
+  CHECK(short_integration(1, 19));
+  CHECK(!short_integration(1, 20));
+  CHECK(!short_integration(20, 1));
+  CHECK(short_integration(19, 1));
+  CHECK(!short_integration(10, 2));
+  CHECK(short_integration(9, 2));
+  CHECK(short_integration(2, 7));
+  CHECK(!short_integration(3, 7));
+  CHECK(short_integration(0, 19));
+  CHECK(!short_integration(0, 20));
+  CHECK(!short_integration(1, 1023));
+}
 
 MODEL_TEST(refusal_short_start_at_load) {
   Block b;
   b.set_frame0_cycle(kFrame0);
 
-  // Products of 3 are refused, 4 and above start
-  b.set_descriptor(3, short_descriptor(3, 1, 300));
-  CHECK(b.go(3, read_cycle(3, 10) - 2) == Block::GoResult::kRefused);
-  CHECK(b.refused[3]);
-  CHECK(!b.late[3]);
-  b.set_descriptor(4, short_descriptor(4, 1, 300));
-  CHECK(b.go(4, read_cycle(4, 10) - 2) == Block::GoResult::kStarted);
-  b.set_descriptor(5, short_descriptor(1, 4, 300));
-  CHECK(b.go(5, read_cycle(5, 10) - 2) == Block::GoResult::kStarted);
-  b.set_descriptor(6, short_descriptor(1, 3, 300));
-  CHECK(b.go(6, read_cycle(6, 10) - 2) == Block::GoResult::kRefused);
-  CHECK(!b.refused[4] && !b.refused[5] && b.refused[6]);
+  // Start each case with the start sample at frame 300
+  struct Case {
+    int channel;
+    int code_len;
+    int int_len;
+    bool refused;
+  };
+  const Case cases[] = {{3, 19, 1, true},  {4, 20, 1, false}, {5, 1, 20, false}, {6, 2, 10, false},
+                        {7, 7, 2, true},   {8, 7, 3, false},  {9, 19, 0, true},  {10, 20, 0, false},
+                        {11, 1, 19, true}, {12, 2, 9, true}};
+  for (const Case& item : cases) {
+    b.set_descriptor(item.channel, short_descriptor(item.code_len, item.int_len, 300));
+    Block::GoResult want = item.refused ? Block::GoResult::kRefused : Block::GoResult::kStarted;
+    CHECK(b.go(item.channel, read_cycle(item.channel, 10) - 2) == want);
+    CHECK_EQ(b.refused[item.channel], item.refused);
+    CHECK(!b.late[item.channel]);
+  }
 
   // Late and short sets both
-  b.set_descriptor(7, short_descriptor(3, 1, 20));
-  CHECK(b.go(7, read_cycle(7, 10) - 2) == Block::GoResult::kLate);
-  CHECK(b.late[7] && b.refused[7]);
+  b.set_descriptor(13, short_descriptor(19, 1, 20));
+  CHECK(b.go(13, read_cycle(13, 10) - 2) == Block::GoResult::kLate);
+  CHECK(b.late[13] && b.refused[13]);
+
+  // Late alone leaves CH_REFUSED clear
+  b.set_descriptor(14, short_descriptor(20, 1, 20));
+  CHECK(b.go(14, read_cycle(14, 10) - 2) == Block::GoResult::kLate);
+  CHECK(b.late[14] && !b.refused[14]);
+
+  // A short start without START_AT_COUNT still writes S into START_COUNT
+  Descriptor own = short_descriptor(19, 1, 0);
+  own.start.start_at_count = false;
+  b.set_descriptor(15, own);
+  CHECK(b.go(15, read_cycle(15, 10) - 2) == Block::GoResult::kRefused);
+  CHECK_EQ(b.descriptor(15).start.start_count, 10u + kStartLeadMin);
 
   // A refused channel takes GO again
-  b.set_descriptor(3, short_descriptor(3, 2, 400));
+  b.set_descriptor(3, short_descriptor(19, 2, 400));
   CHECK(b.go(3, read_cycle(3, 20) - 2) == Block::GoResult::kStarted);
 
-  run_frames(b, 0, 2400);
-  CHECK(b.channel(4).state() == ChannelState::kActive);
-  CHECK(b.channel(5).state() == ChannelState::kActive);
-  CHECK(b.channel(3).state() == ChannelState::kActive);
-  CHECK(b.channel(6).state() == ChannelState::kIdle);
-  CHECK(b.channel(7).state() == ChannelState::kIdle);
-  int dumps4 = 0, dumps6 = 0, dumps3 = 0;
-  for (const Dump& d : b.dumps) {
-    if (d.channel == 4) ++dumps4;
-    if (d.channel == 6) ++dumps6;
-    if (d.channel == 3) {
-      ++dumps3;
-      CHECK_EQ(d.int_len, 2);
+  run_frames(b, 0, 4000);
+  for (const Case& item : cases) {
+    int c = item.channel;
+    if (c == 3) continue;
+    CHECK(b.channel(c).state() == (item.refused ? ChannelState::kIdle : ChannelState::kActive));
+    int dumps = count_dumps(b, c, item.int_len);
+    if (item.refused) {
+      CHECK_EQ(dumps, 0);
+    } else {
+      CHECK(dumps >= 6);
     }
   }
-  CHECK(dumps4 > 10);
-  CHECK(dumps3 > 5);
-  CHECK_EQ(dumps6, 0);
+  CHECK(b.channel(3).state() == ChannelState::kActive);
+  CHECK(count_dumps(b, 3, 2) >= 3);
+  for (int c : {13, 14, 15}) CHECK(b.channel(c).state() == ChannelState::kIdle);
 }
 
 MODEL_TEST(refusal_short_arm) {
   Block b;
   b.set_frame0_cycle(kFrame0);
-  Descriptor d = short_descriptor(2, 2, 300);
+  Descriptor d = short_descriptor(2, 10, 300);
   b.set_descriptor(8, d);
   CHECK(b.go(8, read_cycle(8, 10) - 2) == Block::GoResult::kStarted);
-  run_frames(b, 0, 600);
+  run_frames(b, 0, 1200);
 
-  // Loaded channel: INT_LEN 1 on L 2 is refused, 3 commits
-  d.update.int_len = 1;
+  // Loaded channel: INT_LEN 9 on L 2 is refused, 12 commits
+  d.update.int_len = 9;
   b.set_descriptor(8, d);
-  CHECK(!b.apb_write(read_cycle(8, 600), descriptor_address(8, 0), 3));
+  CHECK(!b.apb_write(read_cycle(8, 1200), descriptor_address(8, 0), 3));
   CHECK_EQ(b.refused_arms, 1u);
   CHECK(!b.refused[8]);
-  run_frames(b, 600, 900);
-  d.update.int_len = 3;
+  run_frames(b, 1200, 2400);
+  d.update.int_len = 12;
   b.set_descriptor(8, d);
-  CHECK(b.apb_write(read_cycle(8, 900), descriptor_address(8, 0), 3));
-  run_frames(b, 900, 1500);
+  CHECK(b.apb_write(read_cycle(8, 2400), descriptor_address(8, 0), 3));
+  run_frames(b, 2400, 5000);
   CHECK(b.channel(8).state() == ChannelState::kActive);
-  bool saw_one = false, saw_three = false;
-  for (const Dump& dump : b.dumps) {
-    saw_one = saw_one || dump.int_len == 1;
-    saw_three = saw_three || dump.int_len == 3;
-  }
-  CHECK(!saw_one);
-  CHECK(saw_three);
+  CHECK(count_dumps(b, 8, 9) == 0);
+  CHECK(count_dumps(b, 8, 10) >= 4);
+  CHECK(count_dumps(b, 8, 12) >= 2);
 
   // Pending start: an ARM that reaches the take refuses the start at the load
-  Descriptor p = short_descriptor(2, 2, 2000);
+  Descriptor p = short_descriptor(2, 10, 5500);
   b.set_descriptor(9, p);
-  CHECK(b.go(9, read_cycle(9, 1500) - 10) == Block::GoResult::kStarted);
-  p.update.int_len = 1;
+  CHECK(b.go(9, read_cycle(9, 5000) - 10) == Block::GoResult::kStarted);
+  p.update.int_len = 9;
   b.set_descriptor(9, p);
-  CHECK(b.apb_write(read_cycle(9, 1500) - 3, descriptor_address(9, 0), 3));
+  CHECK(b.apb_write(read_cycle(9, 5000) - 3, descriptor_address(9, 0), 3));
   CHECK(b.refused[9]);
-  run_frames(b, 1500, 2400);
+  run_frames(b, 5000, 6500);
   CHECK(b.channel(9).state() == ChannelState::kIdle);
+  CHECK_EQ(count_dumps(b, 9, 10) + count_dumps(b, 9, 9), 0);
 }
