@@ -211,11 +211,9 @@ bool Harness::go_recorded(int c, uint64_t done) {
       return false;
     }
     if (short_start) return false;
-  } else if (short_start) {
-    return false;
   } else {
     control.start_sample = frame + kStartLeadMin;
-    // START_COUNT holds S once the start has loaded, within the load bound of the take
+    // START_COUNT holds S once the start has loaded or been refused as short, within the load bound of the take
     while (env.cycle() < read_stage(frame, slot) + olt_model::kStartLoadCycles) env.tick();
     uint64_t low = apb.read(regmap::desc(c, 0x34));
     uint64_t high = apb.read(regmap::desc(c, 0x38));
@@ -225,6 +223,7 @@ bool Harness::go_recorded(int c, uint64_t done) {
                 (unsigned long long)readback, (unsigned long long)control.start_sample,
                 (unsigned long long)done);
     }
+    if (short_start) return false;
   }
   control_[c].emplace(frame, control);
   return true;

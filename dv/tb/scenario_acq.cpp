@@ -127,7 +127,8 @@ void AcqBench::write_search(const AcqSearch& search) {
   const UpdateGroup& update = search.update;
   apb.write(0x534, uint32_t(search.disc_four_quadrant));
   apb.write(0x538, uint32_t(update.int_len & 0x1F) << 8 | uint32_t(update.spacing & 0x3F) << 16 |
-                       uint32_t(update.carr_mode) << 24 | uint32_t(update.code_mode) << 25);
+                       uint32_t(update.carr_mode) << 24 | uint32_t(update.code_mode) << 25 |
+                       uint32_t(update.code_ms & 0x1F) << 27);
   apb.write(0x53C, uint32_t(signed_rate_word(search.centre_hz / kSampleRate)));
   apb.write(0x540, uint32_t(signed_rate_word(search.bin_hz / kSampleRate)));
   apb.write(0x544, rate_word(search.chip_rate * (1.0 + search.centre_hz / search.carrier) / kSampleRate));
@@ -135,7 +136,7 @@ void AcqBench::write_search(const AcqSearch& search) {
   Descriptor loop_words;
   loop_words.update = update;
   std::array<uint32_t, 32> words = loop_words.words();
-  for (int k = 0; k < 6; k++) apb.write(0x54C + 4 * k, words[0x4C / 4 + k]);
+  for (int k = 0; k < 7; k++) apb.write(0x54C + 4 * k, words[0x4C / 4 + k]);
 }
 
 // Where a reported capture frame lies on the model's time lines, to help explain a mismatch

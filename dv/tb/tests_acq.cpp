@@ -90,6 +90,8 @@ void test_handoff_wrap(Harness& harness, const RunOptions& options) {
   harness.load_memory_code(3, harness.generator.primary_code(sat));
   AcqSearch search = short_search(3);
   search.config.handoff = true;
+  search.update.code_ms = 1;
+  search.update.loop.fli_thresh = 12000;
   AcqBench bench(harness, search);
   bench.write_capture_config();
   harness.enable_time_base();
@@ -147,6 +149,13 @@ void test_handoff_spacing(Harness& harness, const RunOptions& options) {
     search.config.handoff = true;
     search.update.spacing = uint8_t(spacings[k]);
     search.update.code_mode = true;
+
+    // Carry CODE_MS and a frequency lock threshold apart from PLI_THRESH, so that either one
+    // lost on the way changes the lock flags and discriminators in the dumps
+    search.update.int_len = uint8_t(k == 1 ? 10 : 20);
+    search.update.code_ms = uint8_t(k == 1 ? 2 : 1);
+    search.update.loop.fli_thresh = uint16_t(9000 + 1000 * k);
+    search.update.loop.lock_count = 2;
     bench.start(search);
     AcqOutcome outcome = bench.wait(1500000);
     bench.check(outcome);

@@ -77,27 +77,32 @@ void test_short_refused(Harness& harness, const RunOptions& options) {
   harness.enable_time_base();
   int sat = add_ca(harness, 9, 700.0, 45.0, rng);
 
-  // L 3 and INT_LEN 1, at a start sample far enough ahead
+  // L 19 and INT_LEN 1, at a start sample far enough ahead
   uint64_t start = harness.current_frame() + 600;
-  harness.write_descriptor(3, short_descriptor(harness, sat, start, 3, 1));
-  harness.log.info("channel 3: L 3, INT_LEN 1");
+  harness.write_descriptor(3, short_descriptor(harness, sat, start, 19, 1));
+  harness.log.info("channel 3: L 19, INT_LEN 1");
   check_refused(harness, 3, go_raw(harness, 3), false);
   expect_true(harness, harness.env.pins.irq, "irq_o low with REFUSED set and enabled");
 
   // Late and short, each refusal seen on a cleared status
   harness.apb.write(kIrqStatus, kIrqRefused);
-  Descriptor late = short_descriptor(harness, sat, harness.current_frame() + 20, 3, 1);
+  Descriptor late = short_descriptor(harness, sat, harness.current_frame() + 20, 7, 2);
   harness.write_descriptor(40, late);
-  harness.log.info("channel 40: L 3, INT_LEN 1, START_COUNT 20 frames ahead");
+  harness.log.info("channel 40: L 7, INT_LEN 2, START_COUNT 20 frames ahead");
   check_refused(harness, 40, go_raw(harness, 40), true);
 
-  // L 1 and INT_LEN 3 with the start sample chosen by the block
+  // L 1 and INT_LEN 19 with the start sample chosen by the block, which still writes START_COUNT
   harness.apb.write(kIrqStatus, kIrqRefused | kIrqLateStart);
-  Descriptor own = short_descriptor(harness, sat, 0, 1, 3);
+  Descriptor own = short_descriptor(harness, sat, 0, 1, 19);
   own.start.start_at_count = false;
   harness.write_descriptor(95, own);
-  harness.log.info("channel 95: L 1, INT_LEN 3, START_AT_COUNT clear");
-  check_refused(harness, 95, go_raw(harness, 95), false);
+  harness.log.info("channel 95: L 1, INT_LEN 19, START_AT_COUNT clear");
+  uint64_t take = go_raw(harness, 95);
+  uint64_t take_frame = harness.first_frame_at_or_after(take, 95 % 12);
+  check_refused(harness, 95, take, false);
+  uint64_t start_count = harness.apb.read(regmap::desc(95, 0x34));
+  start_count |= uint64_t(harness.apb.read(regmap::desc(95, 0x38))) << 32;
+  expect_eq(harness, start_count, take_frame + olt_model::kStartLeadMin, "channel 95 START_COUNT after a short refusal");
 
   // One bit in each word of the vector and no other
   expect_eq(harness, harness.apb.read(kChRefused), channel_bit(3), "CH_REFUSED word 0");
@@ -136,18 +141,41 @@ void test_short_refused(Harness& harness, const RunOptions& options) {
   harness.run_cycles(2);
   expect_true(harness, !harness.env.pins.irq, "irq_o high after REFUSED cleared");
 
+  // INT_LEN 0 from reset, reached by writing only the start group, is taken as 1
+  harness.log.info("channels 70 and 71: INT_LEN 0 from reset, L 19 and L 20");
+  for (int c : {70, 71}) {
+    Descriptor zero = short_descriptor(harness, sat, harness.current_frame() + 900, c == 70 ? 19 : 20, 1);
+    std::array<uint32_t, 32> words = zero.words();
+    for (uint32_t offset = 0x04; offset <= 0x38; offset += 4) harness.apb.write(regmap::desc(c, offset), words[offset / 4]);
+    expect_eq(harness, (harness.apb.read(regmap::desc(c, kUpdCtrl)) >> 8) & 0x1F, 0, "INT_LEN from reset");
+  }
+  check_refused(harness, 70, go_raw(harness, 70), false);
+  harness.apb.write(kIrqStatus, kIrqRefused);
+  uint64_t take_71 = go_raw(harness, 71);
+  while (harness.env.cycle() < take_71 + olt_model::kStartLoadCycles) harness.env.tick();
+  expect_eq(harness, harness.apb.read(regmap::desc(71, kChCtrl)) & 0x33, 0x11, "channel 71 CH_CTRL waiting after its load");
+  expect_eq(harness, harness.apb.read(vector_word(kChRefused, 71)) & channel_bit(71), 0, "channel 71 CH_REFUSED");
+  expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqRefused, 0, "REFUSED after the INT_LEN 0 start of L 20");
+
+  // Stop it before its start sample, because its SPACING is also 0 from reset
+  harness.apb.write(regmap::desc(71, kChCtrl), 0);
+  harness.run_cycles(40);
+  expect_eq(harness, harness.apb.read(regmap::desc(71, kChCtrl)) & 0x33, 0, "channel 71 CH_CTRL after the stop");
+  harness.apb.write(kChRefused + 8, channel_bit(70));
+
   // The refused channel starts again with INT_LEN 2, and the others stay idle
   start = harness.current_frame() + 600;
-  harness.write_descriptor(3, short_descriptor(harness, sat, start, 3, 2));
-  harness.log.info("channel 3 again: L 3, INT_LEN 2");
+  harness.write_descriptor(3, short_descriptor(harness, sat, start, 19, 2));
+  harness.log.info("channel 3 again: L 19, INT_LEN 2");
   expect_true(harness, harness.go(3), "go refused");
-  harness.run_frames(600 + 2000);
+  harness.run_frames(600 + 6000);
   harness.settle_and_check();
   uint64_t dumps = count_dumps(harness, 3, 2);
-  std::printf("channel 3: %llu dumps of 6 chips matched\n", (unsigned long long)dumps);
-  if (dumps < 8) harness.log.error("channel 3: %llu dumps matched, expected at least 8", (unsigned long long)dumps);
+  std::printf("channel 3: %llu dumps of 38 chips matched\n", (unsigned long long)dumps);
+  if (dumps < 3) harness.log.error("channel 3: %llu dumps matched, expected at least 3", (unsigned long long)dumps);
   expect_eq(harness, harness.matched_dumps[40].size() + harness.matched_dumps[95].size(), 0, "dumps of refused channels");
-  expect_eq(harness, harness.apb.read(kChRefused), 0, "CH_REFUSED after the valid start");
+  expect_eq(harness, harness.matched_dumps[70].size() + harness.matched_dumps[71].size(), 0, "dumps of channels 70 and 71");
+  for (int word = 0; word < 3; word++) expect_eq(harness, harness.apb.read(kChRefused + 4 * word), 0, "CH_REFUSED after the valid start");
   expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqRefused, 0, "REFUSED after the valid start");
 }
 
@@ -157,27 +185,28 @@ void test_short_boundary(Harness& harness, const RunOptions& options) {
   harness.enable_time_base();
   int sat = add_ca(harness, 12, -1300.0, 45.0, rng);
 
-  // Exactly four chips per integration, three ways
+  // Twenty chips per integration four ways, and 21 chips with a code of 7
   struct Case {
     int channel;
     int code_len;
     int int_len;
   };
-  const Case cases[] = {{0, 4, 1}, {13, 1, 4}, {26, 2, 2}};
+  const Case cases[] = {{0, 20, 1}, {13, 1, 20}, {26, 2, 10}, {39, 4, 5}, {52, 7, 3}};
   uint64_t start = harness.current_frame() + 600;
   for (const Case& item : cases) {
     harness.write_descriptor(item.channel, short_descriptor(harness, sat, start, item.code_len, item.int_len));
     harness.log.info("channel %d: L %d, INT_LEN %d", item.channel, item.code_len, item.int_len);
     expect_true(harness, harness.go(item.channel), "go refused");
   }
-  harness.run_frames(600 + 3000);
+  harness.run_frames(600 + 7000);
   harness.settle_and_check();
 
   for (const Case& item : cases) {
     uint64_t dumps = count_dumps(harness, item.channel, item.int_len);
-    std::printf("channel %d: %llu dumps of 4 chips matched\n", item.channel, (unsigned long long)dumps);
-    if (dumps < 15 || dumps != harness.matched_dumps[item.channel].size()) {
-      harness.log.error("channel %d: %llu dumps with INT_LEN %d of %zu matched, expected at least 15", item.channel,
+    std::printf("channel %d: %llu dumps of %d chips matched\n", item.channel, (unsigned long long)dumps,
+                item.code_len * item.int_len);
+    if (dumps < 7 || dumps != harness.matched_dumps[item.channel].size()) {
+      harness.log.error("channel %d: %llu dumps with INT_LEN %d of %zu matched, expected at least 7", item.channel,
                         (unsigned long long)dumps, item.int_len, harness.matched_dumps[item.channel].size());
     }
   }
@@ -191,34 +220,34 @@ void test_short_arm(Harness& harness, const RunOptions& options) {
   harness.enable_time_base();
   int sat = add_ca(harness, 21, 400.0, 45.0, rng);
 
-  // Running L 2 channel refuses an ARM to INT_LEN 1
+  // Running L 2 channel refuses an ARM to INT_LEN 9
   uint64_t start = harness.current_frame() + 600;
-  harness.write_descriptor(5, short_descriptor(harness, sat, start, 2, 2));
+  harness.write_descriptor(5, short_descriptor(harness, sat, start, 2, 10));
   expect_true(harness, harness.go(5), "go refused");
   harness.run_frames(600 + 1000);
   UpdateGroup update = harness.shadow[5].update;
-  update.int_len = 1;
+  update.int_len = 9;
   harness.write_update_group(5, update);
-  harness.log.info("channel 5: ARM to INT_LEN 1 on L 2");
+  harness.log.info("channel 5: ARM to INT_LEN 9 on L 2");
   harness.apb.write_refused(regmap::desc(5, kChCtrl), kGo | kArm);
   uint64_t refused_frame = harness.current_frame();
   expect_eq(harness, harness.apb.read(regmap::desc(5, kChCtrl)) & 0x33, 0x21, "CH_CTRL after the refused ARM");
   expect_eq(harness, harness.apb.read(kChRefused) & channel_bit(5), 0, "CH_REFUSED after a refused ARM");
-  harness.run_frames(1000);
+  harness.run_frames(3000);
 
-  // INT_LEN 3 is taken
-  update.int_len = 3;
-  harness.log.info("channel 5: ARM to INT_LEN 3");
+  // INT_LEN 12 is taken
+  update.int_len = 12;
+  harness.log.info("channel 5: ARM to INT_LEN 12");
   harness.arm(5, update);
   uint64_t armed_frame = harness.current_frame();
-  harness.run_frames(1500);
+  harness.run_frames(3600);
 
   // An ARM before the load makes the pending start short
-  harness.write_descriptor(17, short_descriptor(harness, sat, harness.current_frame() + 600, 2, 2));
-  harness.log.info("channel 17: L 2, INT_LEN 2, then INT_LEN 1 armed before the load");
+  harness.write_descriptor(17, short_descriptor(harness, sat, harness.current_frame() + 600, 2, 10));
+  harness.log.info("channel 17: L 2, INT_LEN 10, then INT_LEN 9 armed before the load");
   uint64_t take = go_raw(harness, 17);
   UpdateGroup pending = harness.shadow[17].update;
-  pending.int_len = 1;
+  pending.int_len = 9;
   Descriptor words = harness.shadow[17];
   words.update = pending;
   harness.apb.write(regmap::desc(17, kUpdCtrl), words.words()[kUpdCtrl / 4]);
@@ -233,14 +262,14 @@ void test_short_arm(Harness& harness, const RunOptions& options) {
   uint64_t old_after = 0;
   uint64_t bad = 0;
   for (const DumpRecord& record : harness.matched_dumps[5]) {
-    if (record.count > refused_frame && record.count < armed_frame && record.int_len == 2) old_after++;
-    if (record.int_len != 2 && record.int_len != 3) bad++;
+    if (record.count > refused_frame && record.count < armed_frame && record.int_len == 10) old_after++;
+    if (record.int_len != 10 && record.int_len != 12) bad++;
   }
-  uint64_t new_dumps = count_dumps(harness, 5, 3);
-  std::printf("channel 5: %llu dumps with INT_LEN 2 after the refused ARM, %llu with INT_LEN 3\n",
+  uint64_t new_dumps = count_dumps(harness, 5, 12);
+  std::printf("channel 5: %llu dumps with INT_LEN 10 after the refused ARM, %llu with INT_LEN 12\n",
               (unsigned long long)old_after, (unsigned long long)new_dumps);
-  if (old_after < 4) harness.log.error("channel 5: too few INT_LEN 2 dumps after the refused ARM");
-  if (new_dumps < 4) harness.log.error("channel 5: too few INT_LEN 3 dumps after the taken ARM");
+  if (old_after < 3) harness.log.error("channel 5: too few INT_LEN 10 dumps after the refused ARM");
+  if (new_dumps < 3) harness.log.error("channel 5: too few INT_LEN 12 dumps after the taken ARM");
   expect_eq(harness, bad, 0, "channel 5 dumps with another INT_LEN");
   expect_eq(harness, harness.matched_dumps[17].size(), 0, "dumps of channel 17");
 }
@@ -250,7 +279,7 @@ void test_short_arm(Harness& harness, const RunOptions& options) {
 void register_refusal_tests(std::vector<TestCase>& tests) {
   tests.push_back({"top_short_refused", 1500000, test_short_refused,
                    "short starts refused at the load, CH_REFUSED and REFUSED set and cleared"});
-  tests.push_back({"top_short_boundary", 1500000, test_short_boundary, "four-chip integrations start and track"});
+  tests.push_back({"top_short_boundary", 1500000, test_short_boundary, "20-chip integrations start and track, bit-exact against the model"});
   tests.push_back({"top_short_arm", 1500000, test_short_arm,
                    "short ARM refused on a loaded channel, and checked at the load on a pending one"});
 }

@@ -141,7 +141,7 @@ void test_regs_reset(Harness& harness, const RunOptions& options) {
 
   // Acquisition registers reset to zero except ACQ_CFG.SHIFT
   for (uint32_t addr = 0x500; addr <= 0x5C8; addr += 4) {
-    bool mapped = addr <= 0x560 || (addr >= 0x570 && addr <= 0x584) || (addr >= 0x590 && (addr & 0xF) != 0xC);
+    bool mapped = addr <= 0x564 || (addr >= 0x570 && addr <= 0x584) || (addr >= 0x590 && (addr & 0xF) != 0xC);
     if (!mapped) continue;
     char what[48];
     std::snprintf(what, sizeof what, "acquisition register 0x%03x", addr);
@@ -186,6 +186,18 @@ void test_regs_reset(Harness& harness, const RunOptions& options) {
       std::snprintf(what, sizeof what, "channel %d word 0x%02x", c, offset);
       expect_eq(harness, apb.read(desc(c, offset)), value, what);
     }
+  }
+
+  // Hand-off update and loop words with legal random values
+  harness.log.info("hand-off registers");
+  std::map<uint32_t, uint32_t> handoff;
+  handoff[0x538] = legal_value(0x48, rng) & 0xFB3F1F00;
+  for (int k = 0; k < 7; k++) handoff[0x54C + 4 * k] = rng() & (k == 6 ? 0x0000FFFF : 0xFFFFFFFF);
+  for (auto& [addr, value] : handoff) apb.write(addr, value | (addr == 0x564 ? 0xFFFF0000 : 0));
+  for (auto& [addr, value] : handoff) {
+    char what[48];
+    std::snprintf(what, sizeof what, "hand-off register 0x%03x", addr);
+    expect_eq(harness, apb.read(addr), value, what);
   }
 
   // Code SRAM window
@@ -276,6 +288,34 @@ void test_regs_refused(Harness& harness, const RunOptions& options) {
   apb.write_refused(desc(7, 0x44), olt_model::kMaxCodeRate + 1);
   apb.write_refused(desc(7, 0x44), 0xFFFFFFFF);
   expect_eq(harness, apb.read(desc(7, 0x44)), olt_model::kMaxCodeRate, "CODE_RATE after refusals");
+
+  // HO_UPD and UPD_CTRL take the same limits, as the model decides them
+  auto upd = [](uint32_t int_len, uint32_t spacing, uint32_t code_ms) {
+    return int_len << 8 | spacing << 16 | code_ms << 27 | 1u << 24;
+  };
+  const uint32_t upd_cases[] = {
+      upd(20, 40, 1), upd(1, 1, 0),  upd(1, 1, 20), upd(5, 2, 4),  upd(4, 2, 5),  upd(10, 3, 2),
+      upd(0, 4, 0),   upd(21, 4, 0), upd(31, 4, 0), upd(4, 0, 0),  upd(4, 41, 0), upd(4, 63, 0),
+      upd(1, 1, 21),  upd(1, 1, 31), upd(7, 2, 3),  upd(3, 2, 7),  upd(11, 2, 2), upd(2, 2, 11),
+      upd(20, 2, 2),  upd(0, 2, 21)};
+  for (uint32_t addr : {0x538u, desc(7, kUpdCtrl)}) {
+    harness.log.info("update control ranges at 0x%05x", addr);
+    uint32_t held = apb.read(addr);
+    int refusals = 0;
+    for (uint32_t value : upd_cases) {
+      if (olt_model::upd_ctrl_allowed(value)) {
+        apb.write(addr, value);
+        held = value;
+      } else {
+        apb.write_refused(addr, value);
+        refusals++;
+      }
+      char what[64];
+      std::snprintf(what, sizeof what, "0x%05x after writing 0x%08x", addr, value);
+      expect_eq(harness, apb.read(addr), held, what);
+    }
+    if (refusals != 14) harness.log.error("update control cases: %d refusals by the model, expected 14", refusals);
+  }
 
   // Arm on an idle channel
   harness.log.info("arm on idle channels");
