@@ -120,14 +120,18 @@ Tests not run, failing or weak
        thresholds 32, 96 and 160, over 400 dumps of 1 ms. BOC(1,1) signals,
        which have little power near zero frequency, lost about 0.4 dB in
        the same probe over 100 dumps of 4 ms.
-   * - Hand-off loop fields
-     - ``HO_UPD`` has no ``CODE_MS`` and there is no hand-off copy of
-       ``LOOP_CFG6``, and the specification does not say what a hand-off
-       writes into them. The model writes zero, so a handed-off channel has
-       ``FLI_THRESH`` 0 and gets frequency lock only with an ``FD`` of
-       exactly zero until firmware arms a new update group.
-       ``acq_handoff_wrap`` passes, but it starts from a cleared channel, so
-       it cannot tell zero from the old value.
+   * - ``HO_UPD`` code period limit
+     - ``regs_refused`` fails: ``HO_UPD`` takes ``CODE_MS`` 21 and 31
+       with ``INT_LEN`` 1 (``0xA9010100`` and ``0xF9010100``), whose
+       integration times of 21 and 31 ms break the ``UPD_CTRL`` rule that
+       ``HO_UPD`` shares. ``UPD_CTRL`` refuses both, and ``HO_UPD`` refuses
+       every other case of the test. A hand-off can then start a channel
+       with an integration time above 20 ms.
+   * - Short-integration tests
+     - ``top_short_refused`` and ``top_short_arm`` fail against a design
+       that still refuses below 4 chips instead of 20 (L 19 with
+       ``INT_LEN`` 1 starts, an ``ARM`` to ``INT_LEN`` 9 on L 2 is taken,
+       and ``INT_LEN`` 0 counts as 0 chips, so L 20 with it is refused).
    * - Notch without a tone
      - An adapting section with no CW present stays near its starting phase
        for seconds. Started from its reset phase (0 Hz) it costs 8.9 dB of

@@ -278,17 +278,23 @@ the model, so a pass includes that comparison.
        and the update group, 2,304 words), front-end registers of both
        bands against the model's front end, acquisition registers.
        Read-write registers with reserved bits, descriptor words written
-       with legal random values and read back, the code SRAM window.
+       with legal random values and read back, the hand-off update and
+       loop words (``HO_UPD``, ``HO_LOOP_CFG0`` to ``HO_LOOP_CFG6``) written
+       and read back, the code SRAM window.
      - CI
-     - Pass, seeds 1 and 2 (13,050 cycles)
+     - Pass, seeds 1 and 2 (13,699 cycles)
    * - ``regs_refused``
      - ``PSLVERR`` and no state change for unmapped addresses, read-only
        registers, partial strobes, epoch period range, locked epoch and ring
-       registers, ``RD_IDX`` range, ``INT_LEN`` and ``SPACING`` ranges, arm
-       on an idle channel, pooled channels (each descriptor word written
-       with a known value before the refused write)
+       registers, ``RD_IDX`` range, ``INT_LEN`` and ``SPACING`` ranges, the
+       same 20 ``INT_LEN``, ``SPACING`` and ``CODE_MS`` cases on ``HO_UPD``
+       and ``UPD_CTRL`` with the outcome from the model (14 refused, up to
+       ``CODE_MS x INT_LEN`` of 20 taken), arm on an idle channel, pooled
+       channels (each descriptor word written with a known value before the
+       refused write)
      - CI
-     - Pass, seed 1
+     - Fail, seed 1: ``HO_UPD`` takes ``CODE_MS`` 21 and 31 with
+       ``INT_LEN`` 1 (see the known issues). ``UPD_CTRL`` passes every case.
    * - ``regs_w1c``
      - A write of one to ``IRQ_STATUS.SLIP`` swept cycle by cycle across a
        new slip: exactly one offset leaves the bit set with ``irq_o`` never
@@ -377,25 +383,31 @@ the model, so a pass includes that comparison.
      - Pass, seed 1. Each batch of 96 merges has a worst latency of 69
        frames, equal to ``LATENCY_MAX``.
    * - ``top_short_refused``
-     - Starts with ``INT_LEN x L`` below 4 (L 3 and ``INT_LEN`` 1, late and
-       short, L 1 and ``INT_LEN`` 3) refused at the load in each word of
-       ``CH_REFUSED``, both vectors kept through the tracking soft reset,
-       W1C clearing, and a valid restart
+     - Starts with ``INT_LEN x L`` below 20 (L 19 and ``INT_LEN`` 1, late
+       and short with L 7 and ``INT_LEN`` 2, L 1 and ``INT_LEN`` 19 without
+       ``START_AT_COUNT``, whose ``START_COUNT`` must still read ``S``)
+       refused at the load in each word of ``CH_REFUSED``, both vectors kept
+       through the tracking soft reset, W1C clearing, ``INT_LEN`` 0 from
+       reset taken as 1 (L 19 refused, L 20 loaded and stopped before its
+       start sample, because its ``SPACING`` is 0 too), and a valid restart
+       with L 19 and ``INT_LEN`` 2
      - CI
-     - Pass, seed 1. Each refusal reads idle with its ``CH_REFUSED`` bit
-       and ``REFUSED`` set 214 cycles after the take, and the late one also
-       sets ``CH_LATE`` and ``LATE_START``.
+     - Fail, seed 1, against the 4-chip threshold of the design (expected
+       until the design takes the 20-chip rule). 89,341 cycles.
    * - ``top_short_boundary``
-     - Four-chip integrations (L 4 with ``INT_LEN`` 1, L 1 with 4, L 2 with
-       2) start and dump against the model
+     - Integrations of exactly 20 chips (L 20 with ``INT_LEN`` 1, L 1 with
+       20, L 2 with 10, L 4 with 5) and of 21 chips (L 7 with 3) start and
+       dump bit for bit against the model
      - CI
-     - Pass, seeds 1 and 2, 22 to 23 dumps per channel
+     - Pass, seeds 1 and 2, 9 or 10 dumps per channel (100,136 cycles)
    * - ``top_short_arm``
-     - ``ARM`` to ``INT_LEN`` 1 on a running L 2 channel refused while it
-       dumps on with ``INT_LEN`` 2, a later ``ARM`` to 3 taken, and an
-       ``ARM`` written before the load that refuses the start
+     - ``ARM`` to ``INT_LEN`` 9 on a running L 2 channel with ``INT_LEN``
+       10 refused with ``PSLVERR`` while it dumps on with ``INT_LEN`` 10, a
+       later ``ARM`` to 12 taken, and an ``ARM`` to 9 written before the
+       load that refuses the start and clears ``ARM``
      - CI
-     - Pass, seeds 1 and 2
+     - Fail, seed 1, against the 4-chip threshold of the design (expected
+       until the design takes the 20-chip rule). 113,259 cycles.
    * - ``corner_epoch_dump``
      - A code rollover, a dump and an epoch on one sample
      - CI
@@ -748,16 +760,23 @@ about an hour.
      - Peak 0 in the last chip of a 511-chip code, so the propagated phase
        wraps past the code length at once. Peaks, floor, capture count and
        fraction against the model, descriptor words against the model's
-       hand-off descriptor, first dumps bit for bit with the prompt above
-       the very early and very late taps
+       hand-off descriptor (``CODE_MS`` 1 and ``FLI_THRESH`` 12,000), first
+       dumps bit for bit with the prompt above the very early and very late
+       taps
      - CI
      - Pass, seed 1
    * - ``acq_handoff_spacing``
      - Three searches handing off into pool channels 5, 6 and 7 with
        ``SPACING`` 1, 20 and 40, dumps and one measurement record against
-       the model, code phase within half a chip of truth at the epoch
+       the model, code phase within half a chip of truth at the epoch. The
+       second hand-off carries ``INT_LEN`` 10 with ``CODE_MS`` 2, the others
+       ``INT_LEN`` 20 with ``CODE_MS`` 1, and each has an ``FLI_THRESH``
+       (9,000 to 11,000) apart from ``PLI_THRESH`` (3,277) and
+       ``LOCK_COUNT`` 2, so that frequency lock shows in the dumps. A model
+       that wrote ``FLI_THRESH`` 0 failed both the descriptor readback and
+       the dump comparison of this test.
      - CI
-     - Pass, seed 1
+     - Pass, seed 1 (3,328,841 cycles)
    * - ``acq_no_free_channel``
      - The only pooled channel is tracking: hand-off failure status,
        ``HANDOFF_FAIL`` and ``ACQ_DONE``, ``irq_o``, result registers
