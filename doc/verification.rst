@@ -404,7 +404,9 @@ the model, so a pass includes that comparison.
      - ``ARM`` to ``INT_LEN`` 9 on a running L 2 channel with ``INT_LEN``
        10 refused with ``PSLVERR`` while it dumps on with ``INT_LEN`` 10, a
        later ``ARM`` to 12 taken, and an ``ARM`` to 9 written before the
-       load that refuses the start and clears ``ARM``
+       load. Accepted, that ``ARM`` must refuse the start and clear. Refused
+       at its write, it leaves a start that is either refused or waiting,
+       because the start may take the ``INT_LEN`` written after ``GO``
      - CI
      - Fail, seed 1, against the 4-chip threshold of the design (expected
        until the design takes the 20-chip rule). 113,259 cycles.

@@ -251,11 +251,30 @@ void test_short_arm(Harness& harness, const RunOptions& options) {
   Descriptor words = harness.shadow[17];
   words.update = pending;
   harness.apb.write(regmap::desc(17, kUpdCtrl), words.words()[kUpdCtrl / 4]);
-  harness.apb.write(regmap::desc(17, kChCtrl), kGo | kArm);
-  uint64_t arm_done = harness.apb.result().done_cycle;
+  ApbResult arm_result = harness.apb.transfer(true, regmap::desc(17, kChCtrl), kGo | kArm);
+  uint64_t arm_done = arm_result.done_cycle;
   harness.log.info("ARM done %lld cycles after the take", (long long)arm_done - (long long)take);
   if (arm_done + olt_model::kCtrlLatency > take + 12) harness.log.error("ARM not placed before the earliest load");
-  check_refused(harness, 17, take, false);
+
+  // The ARM is checked once, at the load or at its own write. Checked at the load it refuses the
+  // start. Refused at its write, the start may still take INT_LEN 9 from the descriptor written after
+  // GO and be refused as short, or load INT_LEN 10 and run, so it is stopped without a dump check.
+  if (!arm_result.slverr) {
+    harness.log.info("channel 17: ARM accepted, checked at the load");
+    check_refused(harness, 17, take, false);
+  } else {
+    while (harness.env.cycle() < take + olt_model::kStartLoadCycles) harness.env.tick();
+    uint32_t ctrl = harness.apb.read(regmap::desc(17, kChCtrl));
+    bool refused = harness.apb.read(kChRefused) & channel_bit(17);
+    harness.log.info("channel 17: ARM refused at its write, CH_CTRL 0x%x, CH_REFUSED %d", ctrl, refused);
+    expect_eq(harness, ctrl & 0x2, 0, "channel 17 ARM after its refused write");
+    if (refused) {
+      expect_eq(harness, ctrl & 0x31, 0, "channel 17 CH_CTRL with CH_REFUSED set");
+    } else {
+      expect_eq(harness, ctrl & 0x31, 0x11, "channel 17 CH_CTRL waiting after its load");
+      harness.apb.write(regmap::desc(17, kChCtrl), 0);
+    }
+  }
 
   harness.run_frames(500);
   harness.settle_and_check();
