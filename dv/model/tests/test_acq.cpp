@@ -117,9 +117,19 @@ MODEL_TEST(acq_finds_and_hands_off_ca) {
   in.code_step = static_cast<uint32_t>(std::llround(500.0 * 1.023e6 / kCarrierL1 / kSampleRate * 4294967296.0));
   in.carr_rate = 0;
   in.carr_step = static_cast<uint32_t>(std::llround(500.0 / kSampleRate * 4294967296.0));
-  in.update.int_len = 1;
+  in.update.int_len = 4;
   in.update.spacing = 20;
+  in.update.code_ms = 5;
+  in.update.loop.pli_thresh = 3277;
+  in.update.loop.fli_thresh = 9000;
   Descriptor d = handoff_descriptor(in);
+
+  // HO_UPD and HO_LOOP_CFG6 travel whole
+  CHECK_EQ(d.update.int_len, 4);
+  CHECK_EQ(d.update.code_ms, 5);
+  CHECK_EQ(d.update.loop.fli_thresh, 9000);
+  CHECK_EQ(d.words()[0x48 / 4] >> 27, 5u);
+  CHECK_EQ(d.words()[0x64 / 4], 9000u);
   SignalGenerator::CodePhase start = gen.code_phase(0, d.start.start_count);
   double chip_error = std::remainder(d.start.start_chip + d.start.start_frac / 4294967296.0 -
                                          (start.chip + start.fraction), double(kCaLength));
