@@ -152,7 +152,7 @@ void ModelBench::apb_access(const Pins& pins, uint32_t* rdata, bool* error, bool
       return;
     }
     if (offset > 0x64 || offset == 0x3C) { *error = true; return; }
-    if (offset == 0x48 && !olt_model::upd_ctrl_allowed(data)) { *error = true; return; }
+    if (check && offset == 0x48 && !olt_model::upd_ctrl_allowed(data)) { *error = true; return; }
     if (check && offset >= 0x40 && (ch_ctrl_[c] & 2)) { *error = true; return; }
     if (write) desc_[c][offset / 4] = data; else if (!check) *rdata = desc_[c][offset / 4];
     return;
