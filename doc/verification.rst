@@ -393,7 +393,8 @@ the model, so a pass includes that comparison.
        with L 19 and ``INT_LEN`` 2
      - CI
      - Fail, seed 1, against the 4-chip threshold of the design (expected
-       until the design takes the 20-chip rule). 89,341 cycles.
+       until the design takes the 20-chip rule). 89,341 cycles. Passes on
+       ``olt_sim_model``, seed 1.
    * - ``top_short_boundary``
      - Integrations of exactly 20 chips (L 20 with ``INT_LEN`` 1, L 1 with
        20, L 2 with 10, L 4 with 5) and of 21 chips (L 7 with 3) start and
@@ -409,7 +410,8 @@ the model, so a pass includes that comparison.
        because the start may take the ``INT_LEN`` written after ``GO``
      - CI
      - Fail, seed 1, against the 4-chip threshold of the design (expected
-       until the design takes the 20-chip rule). 113,259 cycles.
+       until the design takes the 20-chip rule). 113,259 cycles. Passes on
+       ``olt_sim_model``, seeds 1 and 2.
    * - ``corner_epoch_dump``
      - A code rollover, a dump and an epoch on one sample
      - CI
