@@ -127,11 +127,11 @@ Tests not run, failing or weak
        ``HO_UPD`` shares. ``UPD_CTRL`` refuses both, and ``HO_UPD`` refuses
        every other case of the test. A hand-off can then start a channel
        with an integration time above 20 ms.
-   * - Short-integration tests
-     - ``top_short_refused`` and ``top_short_arm`` fail against a design
-       that still refuses below 4 chips instead of 20 (L 19 with
-       ``INT_LEN`` 1 starts, an ``ARM`` to ``INT_LEN`` 9 on L 2 is taken,
-       and ``INT_LEN`` 0 counts as 0 chips, so L 20 with it is refused).
+   * - ``START_COUNT`` of a short start
+     - ``top_short_refused`` fails: a start without ``START_AT_COUNT`` that
+       is refused as short (L 1 with ``INT_LEN`` 19) leaves ``START_COUNT``
+       at 0, where the specification has the block write ``S`` into it
+       even for that refusal. Every other check of the test passes.
    * - Notch without a tone
      - An adapting section with no CW present stays near its starting phase
        for seconds. Started from its reset phase (0 Hz) it costs 8.9 dB of

@@ -392,8 +392,9 @@ the model, so a pass includes that comparison.
        start sample, because its ``SPACING`` is 0 too), and a valid restart
        with L 19 and ``INT_LEN`` 2
      - CI
-     - Fail, seed 1, against the 4-chip threshold of the design (expected
-       until the design takes the 20-chip rule). 89,341 cycles. Passes on
+     - Fail, seed 1 (89,341 cycles): ``START_COUNT`` of channel 95 reads 0
+       after its short refusal instead of ``S`` (see the known issues). Every
+       other check passes, the ``INT_LEN`` 0 cases included. Passes on
        ``olt_sim_model``, seed 1.
    * - ``top_short_boundary``
      - Integrations of exactly 20 chips (L 20 with ``INT_LEN`` 1, L 1 with
@@ -409,9 +410,9 @@ the model, so a pass includes that comparison.
        at its write, it leaves a start that is either refused or waiting,
        because the start may take the ``INT_LEN`` written after ``GO``
      - CI
-     - Fail, seed 1, against the 4-chip threshold of the design (expected
-       until the design takes the 20-chip rule). 113,259 cycles. Passes on
-       ``olt_sim_model``, seeds 1 and 2.
+     - Pass, seeds 1 and 2 (113,259 cycles). The design takes the ``ARM``
+       before the load and refuses the start, and channel 5 gives 4 dumps
+       with ``INT_LEN`` 10 after the refused ``ARM`` and 4 with 12.
    * - ``corner_epoch_dump``
      - A code rollover, a dump and an epoch on one sample
      - CI
