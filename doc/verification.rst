@@ -781,7 +781,7 @@ about an hour.
        that wrote ``FLI_THRESH`` 0 failed both the descriptor readback and
        the dump comparison of this test.
      - CI
-     - Pass, seed 1 (3,328,841 cycles)
+     - Pass, seeds 1 and 2 (3,328,841 cycles)
    * - ``acq_no_free_channel``
      - The only pooled channel is tracking: hand-off failure status,
        ``HANDOFF_FAIL`` and ``ACQ_DONE``, ``irq_o``, result registers
