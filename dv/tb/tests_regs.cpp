@@ -300,7 +300,7 @@ void test_regs_refused(Harness& harness, const RunOptions& options) {
       upd(20, 2, 2),  upd(0, 2, 21)};
   for (uint32_t addr : {0x538u, desc(7, kUpdCtrl)}) {
     harness.log.info("update control ranges at 0x%05x", addr);
-    uint32_t held = apb.read(addr);
+    uint32_t held = addr == 0x538u ? 0 : good;
     int refusals = 0;
     for (uint32_t value : upd_cases) {
       if (olt_model::upd_ctrl_allowed(value)) {
