@@ -404,8 +404,10 @@ package olt_pkg;
       int_len_max = EpochWidth'(3);
     end else if (code_ms <= EpochWidth'(10)) begin
       int_len_max = EpochWidth'(2);
-    end else begin
+    end else if (code_ms <= EpochWidth'(20)) begin
       int_len_max = EpochWidth'(1);
+    end else begin
+      int_len_max = '0;
     end
     return int_len != '0 && int_len <= int_len_max && spacing != '0 &&
         spacing <= SpacingWidth'(40);

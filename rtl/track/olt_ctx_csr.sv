@@ -158,37 +158,10 @@ module olt_ctx_csr
     end
   end
 
-  // Refuse an integration time CODE_MS x INT_LEN above 20 ms. A table of the longest INT_LEN for
-  // each CODE_MS keeps a multiplier off the APB write path.
-  logic [4:0] upd_code_ms;
-  logic [4:0] upd_int_len_max;
-
-  assign upd_code_ms = csr_req_i.wdata[31:27];
-
-  always_comb begin
-    if (upd_code_ms <= 5'd1) begin
-      upd_int_len_max = 5'd20;
-    end else if (upd_code_ms == 5'd2) begin
-      upd_int_len_max = 5'd10;
-    end else if (upd_code_ms == 5'd3) begin
-      upd_int_len_max = 5'd6;
-    end else if (upd_code_ms == 5'd4) begin
-      upd_int_len_max = 5'd5;
-    end else if (upd_code_ms == 5'd5) begin
-      upd_int_len_max = 5'd4;
-    end else if (upd_code_ms == 5'd6) begin
-      upd_int_len_max = 5'd3;
-    end else if (upd_code_ms <= 5'd10) begin
-      upd_int_len_max = 5'd2;
-    end else if (upd_code_ms <= 5'd20) begin
-      upd_int_len_max = 5'd1;
-    end else begin
-      upd_int_len_max = 5'd0;
-    end
-  end
-
-  assign upd_ctrl_bad = csr_req_i.wdata[12:8] == '0 || csr_req_i.wdata[12:8] > upd_int_len_max ||
-      csr_req_i.wdata[21:16] == '0 || csr_req_i.wdata[21:16] > 6'd40;
+  // Refuse UPD_CTRL values that break its rules
+  assign upd_ctrl_bad = !upd_ctrl_allowed(
+      csr_req_i.wdata[31:27], csr_req_i.wdata[12:8], csr_req_i.wdata[21:16]
+  );
 
   always_comb begin
     logic [NumChannels-1:0] flat;

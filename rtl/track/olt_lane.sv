@@ -613,7 +613,9 @@ module olt_lane
   assign start_short_o = s6_short;
   assign start_min_int_o = s6_min_int;
   assign start_slot_o = stage_slot[6];
-  assign count_we_o = p6_q.valid && p6_q.load && !s6_refused && s6_count_we;
+  // A late start has START_AT_COUNT set and writes nothing back, while a short one without it
+  // still reports S
+  assign count_we_o = p6_q.valid && p6_q.load && s6_count_we;
   assign count_slot_o = stage_slot[6];
   assign count_o = s6_start_sig.start_count;
 
