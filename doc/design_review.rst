@@ -344,3 +344,95 @@ after reset at most 51 cycles (limit 64), and the start lead closes with
 about 100 frames to spare. The two-entry pending-update buffer needs updates
 at least 7 cycles apart, so the loop engine's 8-cycle spacing is a stated
 output rule with an assertion.
+
+Integration time, short integrations and code SRAM turns
+--------------------------------------------------------
+
+The change that gives the loop engine the true integration time, refuses
+short integrations and alternates the fourth code SRAM cycle was reviewed
+in the same way before its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 28
+     - The first rule asked for 4 chips per integration. At ``MaxCodeRate``
+       96 channels with ``L`` = 4 and ``INT_LEN`` 1 dump every 15 or 16
+       frames, while the engine takes one dump in 8 cycles, so only 22 of
+       96 have left the queue before the next round. Later dumps overwrite
+       unread queue entries without a count, and the latency and ``ARM``
+       clear bounds break.
+     - high
+     - An integration must span 20 chips, which takes 76.9 frames at
+       ``MaxCodeRate``. The queue drains 96 dumps in 768 cycles, inside the
+       76 frames (912 cycles) between two dumps of a channel.
+     - ``top_short_boundary`` (20-chip boundary three ways, dumps against
+       the model), ``top_short_refused``
+   * - 29
+     - A hand-off has no way to set ``CODE_MS`` or ``FLI_THRESH``. An E1
+       hand-off runs with ``FD`` four times too large and C/N0 6 dB high,
+       and frequency lock needs ``FD`` of exactly 0.
+     - medium
+     - ``HO_UPD`` carries ``CODE_MS`` and ``HO_LOOP_CFG6`` carries
+       ``FLI_THRESH``. ``HO_UPD`` is refused by the rules of ``UPD_CTRL``.
+     - ``acq_handoff_spacing`` (``CODE_MS`` 2, ``FLI_THRESH`` apart from
+       ``PLI_THRESH``, dumps and descriptor against the model),
+       ``regs_refused``
+   * - 30
+     - An ``ARM`` that completes just before the load reaches the lane after
+       the load has passed, so neither the write check nor the load check
+       sees it, and a short commit runs.
+     - medium
+     - The write check takes a load in its final stage from the lane, and
+       an ``ARM`` fetched before any load leaves its ``INT_LEN`` for the
+       load. The specification lets either check take it, never neither.
+     - ``top_short_arm``, tracking debug bench (early short ``ARM``)
+   * - 31
+     - An ``ARM`` check that reads ``CODE_LEN`` from the row sees the code
+       of the next start when firmware has already written it, and accepts
+       or refuses the wrong commit.
+     - medium
+     - The load records the smallest ``INT_LEN`` of the running ``L`` for
+       each channel, and the ``ARM`` check never reads ``CODE_LEN``.
+     - No test rewrites ``CODE_LEN`` before an ``ARM`` (listed in
+       ``doc/known_issues.rst``)
+   * - 32
+     - A refused start with ``ARM`` pending leaves ``ARM`` set on an idle
+       channel, which blocks update-group writes and commits stale fields
+       on the next run.
+     - medium
+     - Every refused start, late or short, clears ``ARM`` and discards the
+       armed update group.
+     - ``top_short_refused`` (short); a late start with ``ARM`` pending has
+       no test (listed)
+   * - 33
+     - ``INT_LEN`` at its reset value of 0 makes ``INT_LEN x L`` zero, so a
+       channel whose ``UPD_CTRL`` was never written would be refused,
+       unlike the correlator, which takes 0 as 1.
+     - low
+     - ``INT_LEN`` of 0 is taken as 1 in the rule.
+     - ``top_short_refused`` (``INT_LEN`` 0 with ``L`` 19 and 20)
+   * - 34
+     - A tracking soft reset that lands on a refused load: the status bits
+       and the ``START_COUNT`` write-back of that load have no stated cut.
+     - low
+     - None yet. The cut follows the lane's stage 6 and is not specified.
+     - None (listed in ``doc/known_issues.rst``)
+   * - 35
+     - Two-way normalization stated for "every CORDIC pair" would also
+       change the C/N0 ratio pair, whose rule shifts right only.
+     - low
+     - The specification limits the two-way rule to circular vectoring.
+     - ``top_weak_disc``, loop unit bench (``weak``)
+   * - 36
+     - ``FD`` "per ms for every code period" is false for a code whose
+       period is not a whole number of ms.
+     - low
+     - The specification states ``FD`` for a code of ``CODE_MS`` ms.
+     - ``top_int_change`` on 0.1 ms codes (listed)
