@@ -21,13 +21,11 @@ Missed targets and sizes
        register file's combinational request into the fetch staging
        register), ``olt_acqbuf`` -138.2 ps and ``olt_peak`` -91.2 ps. Every
        other unit met with at least +140.9 ps. The ``olt_ctx`` path has had
-       no attempt yet. The capture buffer and peak paths were then pipelined
-       (two attempts each) and ``olt_acq`` alone, synthesized with the
-       earlier flow script, ends at -252.2 ps on 18 endpoints: 12 inside
-       ``olt_acq_mul`` (a 32-bit partial add and select in one cycle) and the
-       two 32-bit rate adds of the hand-off (``carr_rate_q`` -128 ps,
-       ``code_rate_q`` -109 ps). The full design has not been synthesized
-       again since those changes.
+       no attempt yet. The capture buffer and peak paths were then pipelined,
+       the multiplier of the peak logic and the hand-off rate adds were
+       split into narrow adds, and ``olt_acq`` alone meets 480 MHz with
+       +409.1 ps (``make synth SYN_TOP=olt_acq SYN_FILELIST=rtl/olt_acq.f``).
+       The full design has not been synthesized again since those changes.
    * - Layout
      - ``make pnr`` does not exist yet. A trial of the stock OpenROAD flow on
        ``olt_dma`` alone (outside the repository) routed every net with no

@@ -181,8 +181,10 @@ half with its carry added to the 16-bit high half a cycle later. The code
 length and the cell count ``2L x NUM_BINS`` are registered inside the peak
 logic. The reciprocal
 ``floor(2^40 / (2L x NUM_BINS))`` comes from a 41-cycle restoring divider
-and the floor from a 48-cycle shift-add multiplier, both sequential, so no
-divide operator is used. Detection reuses the multiplier for
+and the floor from a shift-add multiplier of 50 cycles, both sequential, so
+no divide operator is used. The multiplier keeps the upper half of the
+product in carry-save form while it steps through the 48 multiplier bits, so
+a step has no carry chain, and then resolves it with two 16-bit adds. Detection reuses the multiplier for
 ``THRESH x FLOOR``. During a refinement replay a three-stage pipeline keeps
 the strongest cell of the pass, and at the end of each refinement frequency
 it replaces peak 0 when it is stronger.
@@ -194,9 +196,9 @@ Hand-off
 ~~~~~~~~
 
 The hand-off unit forms the start sample and the two rates. Each rate
-product is split into two 10 x 16 multiplies, whose sum and the add of the
-base rate take one cycle each. It then forms ``(S - C0) x R`` with a
-32-cycle shift-add multiplier, adds the capture phase over three cycles (two
+product is split into two 10 x 16 multiplies, whose sum takes one cycle and
+the add of the base rate two, in 16-bit halves. It then forms
+``(S - C0) x R`` with the same shift-add multiplier (34 cycles for 32 bits), adds the capture phase over three cycles (two
 16-bit halves of the fraction, then the carry into the chip), reduces the chip modulo ``L`` with
 a 32-cycle restoring divider and steps an LFSR copy from chip 0 to
 ``(START_CHIP - 21) mod L``. The longest step is 16,382 cycles, well
@@ -241,8 +243,8 @@ the replay of the next ones.
      - Target 1,920,000
 
 The measured figures (``make acq_speed``, one 41-bin 1 ms x 10 C/A search
-at 40 dB-Hz) are 1,724,732 cycles from the end of the capture to done and
-1,723,187 in ``SEARCH_CYCLES``, which starts at the first replayed sample.
+at 40 dB-Hz) are 1,724,736 cycles from the end of the capture to done and
+1,723,191 in ``SEARCH_CYCLES``, which starts at the first replayed sample.
 The capture of 10 ms of signal comes before these cycles and is not part of
 the figure. In the same run the clock of the replay path and cells was
 enabled for 1,724,569 cycles between the start and done, so it stayed off

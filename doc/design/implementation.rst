@@ -357,6 +357,62 @@ ports, so these runs are stricter than the full design on port paths.
      - 12 endpoints inside ``olt_acq_mul``, and ``carr_rate_q`` (-128 ps)
        and ``code_rate_q`` (-109 ps) of the hand-off after two attempts
 
+The shift-add multiplier ``olt_acq_mul`` now keeps the upper half of the
+product in carry-save form, so a step has no carry chain, and resolves it
+with two 16-bit adds after the last step, which adds two cycles to every
+product. The hand-off adds its base rates in two 16-bit halves, one cycle
+more. Products and rates are unchanged: ``acq_test`` (97 checks against the
+model, including the floor, the detection and the hand-off rates and start
+chip), ``acq_speed`` and the top-level test ``acq_handoff_wrap`` pass. A
+full search takes 4 cycles more (see the acquisition design).
+
+``olt_acq`` was then synthesized alone with the present flow:
+
+.. list-table:: ``make synth SYN_TOP=olt_acq SYN_FILELIST=rtl/olt_acq.f SYN_OUT=build/syn/olt_acq``
+   :header-rows: 1
+   :widths: 16 12 10 8 10 12 32
+
+   * - Instance
+     - Cells
+     - Flops
+     - Macros
+     - Failing endpoints
+     - Worst slack (ps)
+     - Worst path
+   * - ``olt_acq``
+     - 422,345
+     - 87,297
+     - 8
+     - 0
+     - +409.1
+     - ``u_ctrl.freq_q`` into ``u_ctrl.rate_product_q``
+   * - ``u_acqbuf``
+     - 6,505
+     - 1,625
+     - 20
+     - 0
+     - +635.9
+     - ``frame_i`` into ``s1_yi_q``
+   * - ``u_peak``
+     - 30,736
+     - 4,703
+     - 0
+     - 0
+     - +530.8
+     - A lane's sorted list ``list_q`` into itself
+
+Yosys ran for 57.6 minutes with a peak of 6.55 GB and OpenROAD for 3.8
+minutes with a peak of 2.70 GB. No path into the multipliers or the rate
+registers is among the 100 worst, which end at +935.1 ps.
+
+The -252.2 ps above came from the earlier flow, which built the multiplier's
+33-bit add as a ripple chain. With the present flow the previous multiplier
+meets timing too: ``olt_peak`` alone (``make synth SYN_TOP=olt_peak
+SYN_FILELIST=rtl/olt_acq.f``) gave +499.5 ps into its ``product_q`` with the
+previous RTL and no multiplier path among the 100 worst (down to +577.0 ps)
+with the present one. The worst path of ``olt_peak`` alone is the port path
+from ``cfg_i`` into ``cell_count``, at +134.0 and +62.2 ps in the two runs.
+
 The ``olt_ctx`` path from ``paddr_i`` has not been worked on yet, and the
 full design has not been synthesized again since these changes.
 
@@ -399,6 +455,76 @@ previous cycle. A write to ``RD_IDX`` reaches ``room_q`` one cycle later,
 which can drop a record that would just have fitted but never overwrites an
 unread one. The measurement burst length select and the page offset add were
 not on a failing path (+380.0 ps into ``burst_addr_q``).
+
+Layout
+~~~~~~
+
+The units are placed and routed one at a time with the stock OpenROAD flow
+scripts on ASAP7, from one configuration (``syn/pnr/config.mk``) and one
+constraint file (``syn/pnr/constraint.sdc``). The run is not part of CI. You
+start it with::
+
+   make pnr
+   make pnr PNR_UNITS=olt_dma PNR_OUT=build/pnr
+
+``PNR_UNITS`` holds the units that are laid out whole, by default the five
+below 40,000 cells: ``olt_regs``, ``olt_time``, ``olt_dfe``, ``olt_codemem``
+and ``olt_dma``. The flow reads ``rtl/<unit>.f`` with the two macro wrappers,
+synthesizes it with its own Yosys script and the slang front end, places the
+macros, builds the clock tree and routes the unit, repairing timing at the
+slow (WC) and fast (BC) corners. ``PNR_CORES`` sets its threads (2 by
+default). The flow's log is ``$(PNR_OUT)/<unit>.log`` and its reports are in
+``$(PNR_OUT)/reports/asap7/<unit>/base``.
+
+``syn/pnr/signoff.tcl`` then loads the routed unit with its extracted
+parasitics and writes ``signoff.txt`` next to the flow's reports. It counts
+the router's DRC violations and the routed and unrouted signal nets, and it
+reports the worst setup and hold slack and the violating endpoints at each
+corner. ``make pnr`` fails when the summary is missing or shows a DRC
+violation, an unrouted net or a negative slack.
+
+The units above 40,000 cells (``olt_ctx`` with its lanes, ``olt_loop`` and
+``olt_acq``) have no reduced-size configuration yet and are not in the list.
+
+.. list-table:: Settings of the layout
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Setting
+     - Reason
+   * - Core clock ``clk`` of 2,083 ps with 20 ps of uncertainty
+     - The 480 MHz core clock.
+   * - Virtual clock ``clk_io`` with a source latency of 300 ps
+     - Ports are timed against flops of the neighbouring units on the same
+       clock tree. The latency is a unit tree's insertion delay at the slow
+       corner, so that hold is not fixed against an ideal edge that no
+       neighbour sees. It applies at the fast corner as well (see below).
+   * - Input and output delays of a third of the period (maximum) and 30 ps
+       (minimum), and a 2 fF load on every output
+     - Ports are registered on both sides. The minimum is the
+       clock-to-output delay of a neighbouring flop less its hold time.
+   * - 70 ps of hold uncertainty from ``clk`` to ``clk_io``
+     - The capture clock of an output is modelled, so only the unit's own
+       tree moves when it is routed. In a first run the detailed route
+       shortened it by about 40 ps at the fast corner after the last hold
+       repair.
+   * - ``HOLD_SLACK_MARGIN`` of 20 ps
+     - Hold is repaired after clock tree synthesis and after global routing,
+       and not after the detailed route, which cost internal paths up to
+       9 ps in the first run. In that routed unit 175 internal endpoints had
+       less than 20 ps of hold slack at the fast corner and 2,991 less than
+       80 ps, so a wider margin costs far more buffers.
+
+There is no timing exception. Unlike ``make synth``, the layout builds the
+reset tree and checks recovery and removal from ``rst_ni``.
+
+The fixed latency of ``clk_io`` makes input hold at the fast corner
+optimistic, because a routed unit tree there measured about 130 to 150 ps
+and not 300 ps. A latency range of 100 ps (early) to 300 ps (late) would
+cover both corners. With it the hold repair after clock tree synthesis found
+1,815 failing endpoints, most of them the wide record inputs of ``olt_dma``
+and the reset, and stopped at the resizer's buffer limit (3,773 buffers), so
+the range is not used.
 
 Mutation testing
 ~~~~~~~~~~~~~~~~
