@@ -46,3 +46,28 @@ synth: $(SYN_OUT)/lib/.done
 	  || { tail -20 $(SYN_OUT)/sta.log; exit 1; }
 	@grep "^sta:" $(SYN_OUT)/sta.log
 	@python3 syn/report.py $(SYN_OUT) $(SYN_TOP)
+
+# Layout of each unit with the stock OpenROAD flow, outside CI
+PNR_UNITS ?= olt_regs olt_time olt_dfe olt_codemem olt_dma
+PNR_OUT   ?= $(BUILD)/pnr
+PNR_CORES ?= 2
+PNR_FLOW   = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(abspath $(PNR_OUT)) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr
+
+pnr:
+	@mkdir -p $(PNR_OUT)
+	@set -e; for unit in $(PNR_UNITS); do \
+	  echo "pnr: stock flow on $$unit, log in $(PNR_OUT)/$$unit.log"; \
+	  $(PNR_FLOW) OLT_UNIT=$$unit finish > $(PNR_OUT)/$$unit.log 2>&1 || \
+	    { tail -n 30 $(PNR_OUT)/$$unit.log; echo "pnr: flow failed on $$unit" >&2; exit 1; }; \
+	  echo "pnr: sign-off checks of $$unit"; \
+	  summary=$(PNR_OUT)/reports/asap7/$$unit/base/signoff.txt; rm -f $$summary; \
+	  $(PNR_FLOW) OLT_UNIT=$$unit RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
+	    RUN_LOG_NAME_STEM=signoff run > $(PNR_OUT)/$$unit.signoff.log 2>&1 || true; \
+	  test -f $$summary || { tail -n 30 $(PNR_OUT)/$$unit.signoff.log; \
+	    echo "pnr: no sign-off summary for $$unit" >&2; exit 1; }; \
+	  sed "s/^/pnr: $$unit /" $$summary; \
+	  grep -qx "result pass" $$summary || { echo "pnr: $$unit failed sign-off" >&2; exit 1; }; \
+	done

@@ -1,0 +1,48 @@
+# Layout of one unit with the stock OpenROAD flow on ASAP7
+
+OLT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+OLT_UNIT ?= olt_dma
+OLT_FILELIST ?= rtl/$(OLT_UNIT).f
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(OLT_UNIT)
+export DESIGN_NICKNAME = $(OLT_UNIT)
+
+# Read the unit's file list with the macro wrappers
+export VERILOG_FILES = $(addprefix $(OLT_ROOT)/,$(filter-out +incdir+%,$(shell cat $(OLT_ROOT)/$(OLT_FILELIST)))) \
+                       $(OLT_ROOT)/rtl/common/olt_ram_1p_macro.sv \
+                       $(OLT_ROOT)/rtl/common/olt_ram_1r1w_macro.sv
+export VERILOG_INCLUDE_DIRS = $(OLT_ROOT)/rtl/common
+export VERILOG_DEFINES = -D OLT_ASAP7_MACROS -D OLT_ASAP7_CELLS
+export SDC_FILE = $(OLT_ROOT)/syn/pnr/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Every macro that the RAM wrappers can place
+OLT_MACROS ?= fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
+              fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(OLT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(OLT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Timing repair
+# Hold is repaired at both corners after clock tree synthesis and global routing, and no
+# repair follows the detailed route, which cost internal paths up to 9 ps of hold slack in a
+# first run. Repair hold with 20 ps of margin; a wider margin reaches thousands of
+# flop-to-flop paths and the resizer's buffer limit.
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN ?= 20
