@@ -27,12 +27,20 @@ Missed targets and sizes
        +409.1 ps (``make synth SYN_TOP=olt_acq SYN_FILELIST=rtl/olt_acq.f``).
        The full design has not been synthesized again since those changes.
    * - Layout
-     - ``make pnr`` does not exist yet. A trial of the stock OpenROAD flow on
-       ``olt_dma`` alone (outside the repository) routed every net with no
-       DRC violation and met setup at both corners (+385.3 ps slow), but
-       missed hold at the fast corner by 41.15 ps on 207 endpoints, because
-       the port delays use the slow corner's clock-tree latency. No
-       gate-level simulation was run.
+     - ``make pnr PNR_UNITS=olt_dma`` routed every net with no DRC violation
+       and met setup at both corners and hold at the slow corner, but missed
+       hold at the fast corner by 20.09 ps on 133 output ports, because the
+       70 ps output-hold uncertainty of ``syn/pnr/constraint.sdc`` also
+       applies at sign-off and the detailed route takes about 40 ps after
+       the last hold repair. ``olt_regs``, ``olt_time``, ``olt_dfe`` and
+       ``olt_codemem`` have not been laid out, ``olt_ctx``, ``olt_loop`` and
+       ``olt_acq`` have no reduced-size configuration, and no gate-level
+       simulation of a synthesized netlist was run.
+   * - Input hold at the fast corner
+     - The ports are timed against one neighbour clock latency of 300 ps at
+       both corners, which makes input hold at the fast corner optimistic by
+       up to about 170 ps. A latency range of 100 to 300 ps exceeded the
+       resizer's buffer limit on ``olt_dma``.
    * - CI time
      - CI runs every stage on two jobs and is aimed at half an hour. With
        every top-level test but four in CI, the coverage build and the 30

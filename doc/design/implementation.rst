@@ -518,6 +518,40 @@ The units above 40,000 cells (``olt_ctx`` with its lanes, ``olt_loop`` and
 There is no timing exception. Unlike ``make synth``, the layout builds the
 reset tree and checks recovery and removal from ``rst_ni``.
 
+.. list-table:: ``olt_dma``, ``make pnr PNR_UNITS=olt_dma``
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Result
+   * - Instances (one ``fakeram7_256x256`` macro)
+     - 20,610, of which 3,702 timing-repair buffers (1,511 hold buffers
+       after clock tree synthesis, 268 after global routing)
+   * - Core area and utilization
+     - 12,398 um\ :sup:`2`, 43 %
+   * - Router DRC violations
+     - 0
+   * - Signal nets routed, unrouted
+     - 20,742, 0
+   * - Setup, worst slack, slow and fast corner
+     - +394.85 ps and +773.45 ps, no violating endpoint
+   * - Hold, worst slack, slow corner
+     - +64.91 ps, no violating endpoint
+   * - Hold, worst slack, fast corner
+     - -20.09 ps on 133 output ports (``m_axi_awvalid_o`` worst)
+   * - Run time and peak memory
+     - 63 minutes on 2 threads, 7.4 GB (detailed route)
+
+The unit fails ``make pnr`` on fast-corner hold at its outputs. The repair
+after global routing left every output at +20 ps against the 70 ps hold
+uncertainty, and the detailed route took about 40 ps of it again. The extra
+uncertainty applies at sign-off as well as during the repair, so it moves the
+target rather than adding headroom. The same routed unit, timed against
+``syn/pnr/constraint.sdc`` without the two ``clk`` to ``clk_io`` uncertainty
+lines, has no violating endpoint at either corner and a worst fast-corner
+hold slack of +3.26 ps. That check was run by hand and is not part of the
+target.
+
 The fixed latency of ``clk_io`` makes input hold at the fast corner
 optimistic, because a routed unit tree there measured about 130 to 150 ps
 and not 300 ps. A latency range of 100 ps (early) to 300 ps (late) would
