@@ -170,11 +170,14 @@ Tests not run, failing or weak
        one that ``CAPTURE_COUNT`` names. The first run's capture is not
        visible when run 1 is kept.
    * - Cold searches at the top level
-     - In the ``acq_cold`` scenario at 40 dB-Hz, two of eight searches (PRN 3
-       and PRN 8) end 266 Hz and 258 Hz from truth after the 250 Hz
-       refinement, one refinement step off, although their code phase is
-       within half a chip and both track. ``make acq_trials`` (20 of 20) does
-       not show this; the cause has not been analysed.
+     - The ``acq_cold`` scenario starts its first search in frame 5, inside
+       the first output sample, so it fails for the same reason as
+       ``acq_capture_start`` (the design captures from frame 0). In an
+       earlier run at 40 dB-Hz, two of eight searches (PRN 3 and PRN 8) ended
+       266 Hz and 258 Hz from truth after the 250 Hz refinement, one
+       refinement step off, although their code phase was within half a chip
+       and both tracked. ``make acq_trials`` (20 of 20) does not show this;
+       the cause has not been analysed.
    * - Interference coverage
      - ``top_notch`` runs both notch sections of both bands on a CW each,
        one section per band at a time, without tracking channels. The

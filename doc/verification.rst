@@ -660,6 +660,15 @@ Failures found against the design are listed below.
      - The design's own assertion on the measurement header fails when an
        epoch comes while the latch is held, so the dropped epoch and the
        records after it could not be compared.
+   * - ``acq_capture_start``, ``acq_cold``
+     - A ``CMD.START`` that completes while the first output sample of a
+       period is open is captured from that output sample. The capture must
+       start with the next period, because the open sample's first frame
+       reached the front end before the command.
+   * - ``acq_multi_dwell``
+     - Later captures of a multi-capture dwell start at the first period
+       after the replay, not at least 4,096 frames after the previous
+       capture.
 
 Acquisition at the top level
 ----------------------------
@@ -773,9 +782,12 @@ about an hour.
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking
        (``make acq_cold_scenario``)
      - Long
-     - Pass, seed 1, 54,607,326 cycles (run on its own on this revision):
-       eight searches, each handed off and tracked, 408 dump records and the
-       measurement record match the model. Six of the eight results are
-       within half a chip and 250 Hz of truth; PRN 3 and PRN 8 are within
-       half a chip but 266 Hz and 258 Hz off, one bin beside the truth
+     - Fail, ``--prn 3 --cn0 40 --seed 1``, 7,567,931 cycles. The command
+       completes in frame 5, inside the first output sample, and the design
+       captures from frame 0 instead of 40,001, so no result register, dump
+       or measurement matches the model. The signal was still found (0.04
+       chip, -3,000 Hz for -2,929 Hz) and tracked. Before the capture rule
+       was fixed, seed 1 with PRN 1 to 8 passed (54,607,326 cycles) with PRN
+       3 and PRN 8 within half a chip but 266 Hz and 258 Hz off, one bin
+       beside the truth
 
