@@ -18,6 +18,7 @@ module olt_acq_ctrl
 
     // Capture buffer
     output logic                      cap_req_o,
+    output logic                      cap_cancel_o,
     output logic [SnapIndexWidth-1:0] cap_len_o,
     output logic                      step_req_o,
     input  logic                      cap_done_i,
@@ -103,6 +104,8 @@ module olt_acq_ctrl
   logic [CountWidth-1:0] dwell_count_q;
   logic [FracWidth-1:0] dwell_frac_q;
   logic dwell_new_q;
+  logic cap_asked_q;
+  logic cap_full_q;
   logic [3:0] wait_q;
   logic cycles_on_q;
   logic [31:0] cycles_q;
@@ -208,6 +211,8 @@ module olt_acq_ctrl
       dwell_count_q <= '0;
       dwell_frac_q <= '0;
       dwell_new_q <= 1'b0;
+      cap_asked_q <= 1'b0;
+      cap_full_q <= 1'b0;
       wait_q <= '0;
       rate_q <= '0;
       theta_q <= '0;
@@ -215,20 +220,30 @@ module olt_acq_ctrl
       cycles_q <= '0;
       peak_cmd_q <= PeakNone;
       cap_req_o <= 1'b0;
+      cap_cancel_o <= 1'b0;
       step_req_o <= 1'b0;
       rep_start_o <= 1'b0;
       rep_start_half_o <= '0;
     end else if (clear_i) begin
       state_q <= CtlIdle;
       peak_cmd_q <= PeakNone;
+      cap_asked_q <= 1'b0;
+      cap_full_q <= 1'b0;
       cap_req_o <= 1'b0;
+      cap_cancel_o <= 1'b0;
       step_req_o <= 1'b0;
       rep_start_o <= 1'b0;
     end else begin
-      cap_req_o   <= 1'b0;
-      step_req_o  <= 1'b0;
+      cap_req_o <= 1'b0;
+      cap_cancel_o <= 1'b0;
+      step_req_o <= 1'b0;
       rep_start_o <= 1'b0;
-      peak_cmd_q  <= PeakNone;
+      peak_cmd_q <= PeakNone;
+
+      // Keep a finished capture until the sequencer takes it
+      if (cap_done_i) begin
+        cap_full_q <= 1'b1;
+      end
 
       if (cycles_on_q && (state_q != CtlIdle) && (state_q != CtlCapReq) &&
           (state_q != CtlCapWait)) begin
@@ -269,6 +284,11 @@ module olt_acq_ctrl
             period_len_q <= '0;
             setup_count_q <= cfg_i.coh_len;
             state_q <= CtlSetupT;
+
+            // Ask for the first capture now, because it may start 14 cycles after the command,
+            // before the set-up ends. Its length is only read at its last sample.
+            cap_req_o <= 1'b1;
+            cap_asked_q <= 1'b1;
           end
         end
 
@@ -290,6 +310,8 @@ module olt_acq_ctrl
             remain_q <= remain_q - (SnapIndexWidth + 1)'(period_len_q);
             per_capture_q <= per_capture_q + 1'b1;
           end else if (per_capture_q == '0) begin
+            cap_cancel_o <= 1'b1;
+            cap_asked_q <= 1'b0;
             state_q <= CtlRefuse;
           end else begin
             multi_q <= (CaptureWidth'(cfg_i.ncoh) > per_capture_q);
@@ -316,14 +338,19 @@ module olt_acq_ctrl
           end
         end
 
-        // Capture a snapshot
+        // Capture a snapshot, unless the run start has asked for it
         CtlCapReq: begin
-          cap_req_o <= 1'b1;
-          state_q   <= CtlCapWait;
+          if (!cap_asked_q) begin
+            cap_req_o   <= 1'b1;
+            cap_asked_q <= 1'b1;
+          end
+          state_q <= CtlCapWait;
         end
 
         CtlCapWait: begin
-          if (cap_done_i) begin
+          if (cap_full_q) begin
+            cap_full_q <= 1'b0;
+            cap_asked_q <= 1'b0;
             sample_q <= '0;
             period_sample_q <= '0;
             segment_period_q <= '0;
@@ -440,6 +467,8 @@ module olt_acq_ctrl
             if (cfg_i.boc && !run_q) begin
               run_q <= 1'b1;
               step_req_o <= 1'b1;
+              cap_req_o <= 1'b1;
+              cap_asked_q <= 1'b1;
               state_q <= CtlRunStart;
             end else begin
               peak_cmd_q <= PeakHandoff;
@@ -479,6 +508,11 @@ module olt_acq_ctrl
                     (issue_o.valid || issue_o.shift || issue_o.clear) && !array_run_o, clk_i,
                     rst_ni)
   `OLT_ASSERT_NEVER(start_while_busy_a, start_i && (state_q != CtlIdle), clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(capture_unasked_a, cap_done_i && !cap_asked_q, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(capture_in_setup_a,
+                    cap_done_i && ((state_q == CtlSetupT) || (state_q == CtlSetupK)), clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(capture_left_at_end_a, (cap_asked_q || cap_full_q) && (state_q == CtlDone),
+                    clk_i, rst_ni)
   `OLT_ASSERT_NEVER(peak_cmd_while_waiting_a, peak_cmd_valid && peak_ack_i, clk_i, rst_ni)
   `OLT_ASSERT(snapshot_read_in_range_a,
               !rd_en_o || ({1'b0, sample_q} < (SnapIndexWidth + 1)'(cap_len_o)), clk_i, rst_ni)

@@ -54,6 +54,14 @@ package olt_acq_pkg;
   localparam int unsigned MaxNcoh = 16;
   localparam int unsigned MaxBins = 128;
   localparam int unsigned HandoffLead = 4096;
+
+  // Capture gate. A frame reaches the resampler 13 cycles after its raw_valid cycle, and the
+  // start pulse comes a cycle before the APB ready, so a frame may open the first capture 14
+  // cycles after the pulse.
+  localparam int unsigned CommandHold = 13;
+  localparam int unsigned CommandHoldWidth = 4;
+  localparam int unsigned CaptureGap = 4096;
+  localparam int unsigned GapCountWidth = 32;
   localparam int unsigned ReplicaFifoDepth = 4;
 
   // Register offsets within the acquisition range

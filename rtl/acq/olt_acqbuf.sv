@@ -21,7 +21,9 @@ module olt_acqbuf
     input logic        [ ChipWidth-1:0] code_len_i,
 
     // Capture control
+    input  logic                      cmd_i,
     input  logic                      cap_req_i,
+    input  logic                      cap_cancel_i,
     input  logic [SnapIndexWidth-1:0] cap_len_i,
     input  logic                      step_req_i,
     output logic                      cap_done_o,
@@ -57,6 +59,15 @@ module olt_acqbuf
 
   logic take;
   logic unused_epoch;
+
+  // Capture gate marks, carried with each output sample from its first frame
+  logic frame_eligible;
+  logic gate_event;
+  logic first_eligible_q;
+  logic out_eligible_q;
+  logic quant_eligible_q;
+  logic [GapCountWidth-1:0] out_last_q;
+  logic [GapCountWidth-1:0] quant_last_q;
 
   // Register the configuration near its users
   logic signed [RateWidth-1:0] prewipe_rate_q;
@@ -244,6 +255,7 @@ module olt_acqbuf
       out_q_q <= sum_q;
       out_count_q <= fresh_q ? s1_count_q : first_count_q;
       out_frac_q <= fresh_q ? phi_q : first_frac_q;
+      out_last_q <= s1_count_q[GapCountWidth-1:0];
     end
   end
 
@@ -292,6 +304,7 @@ module olt_acqbuf
       quant_sample_q <= {new_q, new_i};
       quant_count_q  <= out_count_q;
       quant_frac_q   <= out_frac_q;
+      quant_last_q   <= out_last_q;
     end
   end
 
@@ -312,7 +325,7 @@ module olt_acqbuf
   logic write_en_q;
   logic [31:0] write_word_q;
 
-  assign starting = quant_valid_q && armed_q && quant_first_q;
+  assign starting = quant_valid_q && armed_q && quant_first_q && quant_eligible_q;
   assign writing = quant_valid_q && (active_q || starting);
   assign write_index = starting ? '0 : cap_index_q;
   assign write_last = (write_index == cap_last_q);
@@ -361,6 +374,68 @@ module olt_acqbuf
           active_q   <= 1'b0;
           cap_done_q <= 1'b1;
         end
+      end
+      if (cap_cancel_i) begin
+        armed_q  <= 1'b0;
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  // Hold the gate after a command, then after each capture until the gap has passed
+  logic [CommandHoldWidth-1:0] hold_q;
+  logic gap_on_q;
+  logic [GapCountWidth-1:0] gap_end_q;
+  logic [GapCountWidth-1:0] gap_left;
+
+  assign gap_left = s1_count_q[GapCountWidth-1:0] - gap_end_q;
+  assign gate_event = cmd_i || step_req_i || cap_done_q;
+  assign frame_eligible = (hold_q == '0) && !step_pending_q && !gate_event &&
+      (!gap_on_q || !gap_left[GapCountWidth-1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+      gap_on_q <= 1'b0;
+      gap_end_q <= '0;
+    end else if (clear_i) begin
+      hold_q   <= '0;
+      gap_on_q <= 1'b0;
+    end else begin
+      if (cmd_i) begin
+        hold_q <= CommandHoldWidth'(CommandHold);
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - 1'b1;
+      end
+      if (cmd_i || step_req_i) begin
+        gap_on_q <= 1'b0;
+      end else if (writing && write_last) begin
+        gap_on_q  <= 1'b1;
+        gap_end_q <= quant_last_q + GapCountWidth'(CaptureGap);
+      end
+    end
+  end
+
+  // Mark each output sample by its first frame. A gate event drops the marks of the samples
+  // already open, because they started before it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_eligible_q <= 1'b0;
+      out_eligible_q   <= 1'b0;
+      quant_eligible_q <= 1'b0;
+    end else if (clear_i || gate_event) begin
+      first_eligible_q <= 1'b0;
+      out_eligible_q   <= 1'b0;
+      quant_eligible_q <= 1'b0;
+    end else begin
+      if (s1_valid_q) begin
+        if (fresh_q) begin
+          first_eligible_q <= frame_eligible;
+        end
+        out_eligible_q <= fresh_q ? frame_eligible : first_eligible_q;
+      end
+      if (out_valid_q) begin
+        quant_eligible_q <= out_eligible_q;
       end
     end
   end
@@ -457,5 +532,8 @@ module olt_acqbuf
   `OLT_ASSERT_NEVER(read_select_multiple_a, !$onehot0(read_select_q), clk_i, rst_ni)
   `OLT_ASSERT(read_in_range_a, !rd_en_i || (int'(rd_addr_i) < SnapWords), clk_i, rst_ni)
   `OLT_ASSERT(capture_in_range_a, !writing || (int'(write_index) < SnapSamples), clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(request_while_busy_a, cap_req_i && (armed_q || active_q || cap_done_q), clk_i,
+                    rst_ni)
+  `OLT_ASSERT_NEVER(start_while_active_a, starting && active_q, clk_i, rst_ni)
 
 endmodule
