@@ -145,24 +145,6 @@ Tests not run, failing or weak
    * - Time base carry
      - No test runs 2\ :sup:`32` frames, so the carry between the upper words
        of the sample count is checked only by an assertion.
-   * - ``acq_capture_start``
-     - The design does not start the first capture at the specified frame.
-       At 6 Mcps a ``CMD.START`` that completes one cycle after the
-       ``raw_valid`` cycle of a period's first frame is captured from that
-       open output sample (frame 74,947, seed 1) instead of the next period
-       (78,354). In trials outside the suite at 18 Mcps, commands completing
-       0 to 13 cycles before that ``raw_valid`` cycle were captured a period
-       late, and 15 cycles or more before it on time.
-   * - ``acq_multi_dwell``
-     - The design starts each later capture of a multi-capture dwell at the
-       first period after it has replayed the previous capture (one or two
-       periods of the 342-chip code, 760 frames each), not at least 4,096
-       frames after the previous capture as specified. Its search therefore
-       ends before the model's twelfth capture is complete, and the result
-       cannot be compared. In a trial outside the suite, with the model
-       taking each capture at the first period after the replay of the
-       periods it holds, the design, the model and NumPy agreed on every
-       result register over the 12 captures.
    * - BOC second run
      - The length of a BOC search's first run is not specified, so the
        testbench cannot compute the second run's capture. It runs the model
@@ -170,14 +152,13 @@ Tests not run, failing or weak
        one that ``CAPTURE_COUNT`` names. The first run's capture is not
        visible when run 1 is kept.
    * - Cold searches at the top level
-     - The ``acq_cold`` scenario starts its first search in frame 5, inside
-       the first output sample, so it fails for the same reason as
-       ``acq_capture_start`` (the design captures from frame 0). In an
-       earlier run at 40 dB-Hz, two of eight searches (PRN 3 and PRN 8) ended
-       266 Hz and 258 Hz from truth after the 250 Hz refinement, one
-       refinement step off, although their code phase was within half a chip
-       and both tracked. ``make acq_trials`` (20 of 20) does not show this;
-       the cause has not been analysed.
+     - In an earlier run at 40 dB-Hz, before the capture start was fixed, two
+       of eight searches (PRN 3 and PRN 8) ended 266 Hz and 258 Hz from truth
+       after the 250 Hz refinement, one refinement step off, although their
+       code phase was within half a chip and both tracked. ``make
+       acq_trials`` (20 of 20) does not show this; the cause has not been
+       analysed. With the fixed capture start, ``--prn 3 --cn0 40 --seed 1``
+       matched the model and found PRN 3 at -3,000 Hz (truth -2,929 Hz).
    * - Interference coverage
      - ``top_notch`` runs both notch sections of both bands on a CW each,
        one section per band at a time, without tracking channels. The
@@ -188,6 +169,12 @@ Tests not run, failing or weak
        to the same lane, but does not prove that the two met in one cycle.
        Two configuration writes in one cycle cannot be seen at the ports and
        rest on the assertion ``one_config_write_a``.
+   * - Time base restart during a search
+     - The gap before a later capture of a multi-capture dwell is kept as a
+       frame count. If the time base is disabled and enabled again during
+       such a search, the count starts again at zero, and the next capture
+       waits until the count passes the old value. The specification does
+       not say what a search does across a restart.
    * - Lane file length
      - ``olt_lane.sv`` has 603 lines that are neither blank nor comment,
        just over the 600-line guide.

@@ -35,12 +35,66 @@ held as a one-hot select, and the read word passes an AND-OR selection into
 a register, so read data reaches ``olt_acq_replay`` three cycles after the
 read request.
 
+Capture gate
+~~~~~~~~~~~~
+
+Each output sample carries a mark, set from its first frame at the
+resampler stage, that says whether a capture may start with it. A capture
+starts with the first output sample of index 0 that closes with its mark
+set while the buffer is armed. Three events move the gate, and each also
+clears the marks of the samples already open, because they began before
+the event:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Event
+     - Frames that may open a capture
+   * - ``CMD.START`` accepted
+     - Frames that reach the resampler at least 14 cycles after the start
+       pulse (a 13-cycle hold). The pulse comes one cycle before the APB
+       ready, and a frame reaches the resampler 13 cycles after its
+       ``raw_valid`` cycle (12 in the time base, one in the mixer), so these
+       are exactly the frames whose ``raw_valid`` cycle is the completion
+       cycle or later.
+   * - Last sample of a capture written
+     - Frames whose count is at least the closing frame's count plus
+       4,096. The closing count travels with each output sample, and the
+       comparison uses the low 32 bits of the counts as a wrapped
+       difference.
+   * - Quarter-chip step requested
+     - Frames after the one whose advance takes the step, so the first
+       capture of a BOC search's second run opens on the stepped line.
+
+Because the first capture of a run may start 14 cycles after the command,
+the sequencer arms the buffer in the cycle after the configuration check,
+before it has computed the capture length. That length is read only at the
+last sample of the capture, which is at least 10,240 samples away, while the
+set-up ends within about 60 cycles. A search refused by the set-up cancels
+the armed capture. The second run of a BOC search is armed together with
+the step. Every other capture is armed when the sequencer has replayed the
+previous one.
+
+A later capture follows its gap only when it is armed before its first
+sample of index 0 after the gap closes. The longest time from the end of
+one capture of a multi-capture dwell to the request for the next is about
+32,200 cycles: one replay of at most 20,480 samples, then, when the grid
+ends, the last drains, the merge, reciprocal and floor (about 400 cycles),
+and for the refinement pass an LFSR step of up to 10,239 chips and the
+1,024-cycle preload. At 12 cycles per frame that is about 2,700 frames, so
+every allowed setting fits the 4,096-frame gap. At one frame per cycle, as
+in most unit testbench cases, it does not, and a later capture then starts
+with the first eligible sample after its request.
+
 Sequencer and replay
 ~~~~~~~~~~~~~~~~~~~~
 
-At a start the sequencer checks the configuration, forms the coherent
-length ``T`` by repeated addition, and counts how many periods fit a
-capture by repeated subtraction, so no divider is needed. It then runs the
+At a start the sequencer checks the configuration, arms the first capture,
+forms the coherent length ``T`` by repeated addition, and counts how many
+periods fit a capture by repeated subtraction, so no divider is needed. A
+finished capture is held as a flag until the sequencer waits for it, so the
+first capture may end while a pass is still being set up. It then runs the
 grid with the pass loop outside the bin loop and, in a multi-capture dwell,
 the capture loop inside the bin loop. The refinement reuses the same loops
 with a list of two (or five) frequency indices and one pass.
