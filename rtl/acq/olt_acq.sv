@@ -87,7 +87,6 @@ module olt_acq
   // Capture buffer
   logic [CountWidth-1:0] live_count;
   logic cap_req;
-  logic cap_cancel;
   logic [SnapIndexWidth-1:0] cap_len;
   logic step_req;
   logic cap_done;
@@ -111,7 +110,7 @@ module olt_acq
       .code_len_i     (cfg.code_len),
       .cmd_i          (start),
       .cap_req_i      (cap_req),
-      .cap_cancel_i   (cap_cancel),
+      .cap_cancel_i   (refused),
       .cap_len_i      (cap_len),
       .step_req_i     (step_req),
       .cap_done_o     (cap_done),
@@ -171,7 +170,6 @@ module olt_acq
       .refused_o       (refused),
       .cycles_o        (cycles),
       .cap_req_o       (cap_req),
-      .cap_cancel_o    (cap_cancel),
       .cap_len_o       (cap_len),
       .step_req_o      (step_req),
       .cap_done_i      (cap_done),

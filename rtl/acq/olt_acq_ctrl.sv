@@ -18,7 +18,6 @@ module olt_acq_ctrl
 
     // Capture buffer
     output logic                      cap_req_o,
-    output logic                      cap_cancel_o,
     output logic [SnapIndexWidth-1:0] cap_len_o,
     output logic                      step_req_o,
     input  logic                      cap_done_i,
@@ -104,8 +103,6 @@ module olt_acq_ctrl
   logic [CountWidth-1:0] dwell_count_q;
   logic [FracWidth-1:0] dwell_frac_q;
   logic dwell_new_q;
-  logic cap_asked_q;
-  logic cap_full_q;
   logic [3:0] wait_q;
   logic cycles_on_q;
   logic [31:0] cycles_q;
@@ -182,6 +179,8 @@ module olt_acq_ctrl
       (state_q == CtlReplay) || (state_q == CtlDrainWait);
 
   // Sequencer
+  logic cap_asked_q;
+  logic cap_full_q;
   logic peak_cmd_valid;
   olt_acq_peak_cmd_e peak_cmd_q;
 
@@ -220,7 +219,6 @@ module olt_acq_ctrl
       cycles_q <= '0;
       peak_cmd_q <= PeakNone;
       cap_req_o <= 1'b0;
-      cap_cancel_o <= 1'b0;
       step_req_o <= 1'b0;
       rep_start_o <= 1'b0;
       rep_start_half_o <= '0;
@@ -230,15 +228,13 @@ module olt_acq_ctrl
       cap_asked_q <= 1'b0;
       cap_full_q <= 1'b0;
       cap_req_o <= 1'b0;
-      cap_cancel_o <= 1'b0;
       step_req_o <= 1'b0;
       rep_start_o <= 1'b0;
     end else begin
-      cap_req_o <= 1'b0;
-      cap_cancel_o <= 1'b0;
-      step_req_o <= 1'b0;
+      cap_req_o   <= 1'b0;
+      step_req_o  <= 1'b0;
       rep_start_o <= 1'b0;
-      peak_cmd_q <= PeakNone;
+      peak_cmd_q  <= PeakNone;
 
       // Keep a finished capture until the sequencer takes it
       if (cap_done_i) begin
@@ -310,7 +306,6 @@ module olt_acq_ctrl
             remain_q <= remain_q - (SnapIndexWidth + 1)'(period_len_q);
             per_capture_q <= per_capture_q + 1'b1;
           end else if (per_capture_q == '0) begin
-            cap_cancel_o <= 1'b1;
             cap_asked_q <= 1'b0;
             state_q <= CtlRefuse;
           end else begin
