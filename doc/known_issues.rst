@@ -35,7 +35,12 @@ Missed targets and sizes
        hold at the fast corner by 20.09 ps on 133 output ports, because the
        70 ps output-hold uncertainty of ``syn/pnr/constraint.sdc`` also
        applies at sign-off and the detailed route takes about 40 ps after
-       the last hold repair. ``olt_regs``, ``olt_time``, ``olt_dfe`` and
+       the last hold repair. This is the second layout attempt on this unit
+       (the first, without the uncertainty and with hold repaired at the
+       slow corner only, missed fast-corner hold by 41.15 ps). Timed by hand
+       without the two uncertainty lines, the same routed layout meets hold
+       at both corners with +3.26 ps, which is not a make-target figure.
+       ``olt_regs``, ``olt_time``, ``olt_dfe`` and
        ``olt_codemem`` have not been laid out, ``olt_ctx``, ``olt_loop`` and
        ``olt_acq`` have no reduced-size configuration, and no gate-level
        simulation of a synthesized netlist was run.
@@ -134,18 +139,6 @@ Tests not run, failing or weak
        thresholds 32, 96 and 160, over 400 dumps of 1 ms. BOC(1,1) signals,
        which have little power near zero frequency, lost about 0.4 dB in
        the same probe over 100 dumps of 4 ms.
-   * - ``HO_UPD`` code period limit
-     - ``regs_refused`` fails: ``HO_UPD`` takes ``CODE_MS`` 21 and 31
-       with ``INT_LEN`` 1 (``0xA9010100`` and ``0xF9010100``), whose
-       integration times of 21 and 31 ms break the ``UPD_CTRL`` rule that
-       ``HO_UPD`` shares. ``UPD_CTRL`` refuses both, and ``HO_UPD`` refuses
-       every other case of the test. A hand-off can then start a channel
-       with an integration time above 20 ms.
-   * - ``START_COUNT`` of a short start
-     - ``top_short_refused`` fails: a start without ``START_AT_COUNT`` that
-       is refused as short (L 1 with ``INT_LEN`` 19) leaves ``START_COUNT``
-       at 0, where the specification has the block write ``S`` into it
-       even for that refusal. Every other check of the test passes.
    * - Notch without a tone
      - An adapting section with no CW present stays near its starting phase
        for seconds. Started from its reset phase (0 Hz) it costs 8.9 dB of
@@ -193,5 +186,15 @@ Tests not run, failing or weak
        waits until the count passes the old value. The specification does
        not say what a search does across a restart.
    * - Lane file length
-     - ``olt_lane.sv`` has 603 lines that are neither blank nor comment,
+     - ``olt_lane.sv`` has 618 lines that are neither blank nor comment,
        just over the 600-line guide.
+   * - Short-integration cases without a test
+     - No test rewrites ``CODE_LEN`` for the next start before an ``ARM``
+       of a running channel, to show that the check uses the running
+       ``L``, and no test refuses a late start with an ``ARM`` pending.
+       Both rules are stated in the specification and built.
+   * - Soft reset on a refused load
+     - The specification gives no cycle cut for a tracking soft reset that
+       meets a refused load, so whether that load's ``CH_LATE`` or
+       ``CH_REFUSED`` bit and ``START_COUNT`` write-back survive the reset is
+       not stated or tested.
