@@ -299,7 +299,7 @@ the replay of the next ones.
      - Target 1,920,000
 
 The measured figures (``make acq_speed``, one 41-bin 1 ms x 10 C/A search
-at 40 dB-Hz) are 1,724,736 cycles from the end of the capture to done and
+at 40 dB-Hz) are 1,724,737 cycles from the end of the capture to done and
 1,723,191 in ``SEARCH_CYCLES``, which starts at the first replayed sample.
 The capture of 10 ms of signal comes before these cycles and is not part of
 the figure. In the same run the clock of the replay path and cells was
