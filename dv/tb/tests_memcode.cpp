@@ -1,5 +1,6 @@
 // Memory-code starts around word boundaries
 
+#include <algorithm>
 #include <cstdio>
 
 #include "regmap.h"
@@ -69,7 +70,8 @@ void start_round(Harness& harness, int sat, const std::vector<RewindCase>& cases
     desc.start.sec_slot = 2;
     desc.start.start_sec = 0;
     desc.update.code_rate = kRewindRate;
-    desc.update.int_len = 1;
+    // Span at least 20 chips, the shortest integration a start takes
+    desc.update.int_len = uint8_t(std::max(1, (20 + item.code_len - 1) / item.code_len));
     desc.update.spacing = kRewindSpacing;
     desc.update.carr_mode = true;
     desc.update.code_mode = true;
