@@ -380,4 +380,4 @@ sample that was opened under the reset rate.
 In the last run of ``make acq_trials`` all 20 seeded searches (seeds 0 to
 19, random PRN, code phase and Doppler within 10 kHz, 40 dB-Hz) found the
 phase within half a chip and the frequency within 250 Hz. The largest
-errors were 0.26 chip and 174 Hz.
+errors were 0.22 chip and 180 Hz.
