@@ -293,8 +293,8 @@ the model, so a pass includes that comparison.
        channels (each descriptor word written with a known value before the
        refused write)
      - CI
-     - Fail, seed 1: ``HO_UPD`` takes ``CODE_MS`` 21 and 31 with
-       ``INT_LEN`` 1 (see the known issues). ``UPD_CTRL`` passes every case.
+     - Pass, seed 1. An earlier form of ``HO_UPD`` took ``CODE_MS`` 21 and
+       31 with ``INT_LEN`` 1; it was fixed.
    * - ``regs_w1c``
      - A write of one to ``IRQ_STATUS.SLIP`` swept cycle by cycle across a
        new slip: exactly one offset leaves the bit set with ``irq_o`` never
@@ -392,10 +392,7 @@ the model, so a pass includes that comparison.
        start sample, because its ``SPACING`` is 0 too), and a valid restart
        with L 19 and ``INT_LEN`` 2
      - CI
-     - Fail, seed 1 (89,341 cycles): ``START_COUNT`` of channel 95 reads 0
-       after its short refusal instead of ``S`` (see the known issues). Every
-       other check passes, the ``INT_LEN`` 0 cases included. Passes on
-       ``olt_sim_model``, seed 1.
+     - Pass, seed 1 (89,341 cycles). Passes on ``olt_sim_model``, seed 1.
    * - ``top_short_boundary``
      - Integrations of exactly 20 chips (L 20 with ``INT_LEN`` 1, L 1 with
        20, L 2 with 10, L 4 with 5) and of 21 chips (L 7 with 3) start and
@@ -413,6 +410,32 @@ the model, so a pass includes that comparison.
      - Pass, seeds 1 and 2 (113,259 cycles). The design takes the ``ARM``
        before the load and refuses the start, and channel 5 gives 4 dumps
        with ``INT_LEN`` 10 after the refused ``ARM`` and 4 with 12.
+   * - ``top_e1_track``
+     - 96 channels on 24 Galileo E1 signals (4,092-chip BOC(1,1) memory
+       codes, ``CODE_MS`` 4) with ``INT_LEN`` 1 and 2: dumps bit for bit
+       against the model, C/N0 and ``FD`` against the generator's truth
+       within chi-square and noise bounds, loops in hardware and with the
+       carrier held off by 10 or 20 Hz
+     - CI
+     - Pass, seeds 1 and 2 (7.74 M cycles), mean ``FD`` error within 0.45
+       Hz, C/N0 41.6 to 42.8 dB-Hz
+   * - ``top_weak_disc``
+     - 24 C/A channels at 25 dB-Hz with 1 ms integrations: ``PD``, ``FD``
+       and ``CD`` of each record against the double-precision loop on the
+       same correlations, within bounds from the CORDIC's truncation
+     - CI
+     - Pass, seeds 1 and 2 (2.43 M cycles), worst ``PD`` error 9.78 LSB
+   * - ``top_fli_thresh``
+     - Frequency lock against ``FLI_THRESH`` apart from ``PLI_THRESH``
+       (``ARM`` that lowers ``FLI_THRESH``, ``PLI_THRESH`` of 0, ``ARM``
+       that changes ``CODE_MS``), lock flags of seven dumps per channel
+     - CI
+     - Pass, seed 1 (2.99 M cycles)
+   * - ``regs_upd_time``
+     - ``UPD_CTRL`` with ``CODE_MS x INT_LEN`` of 20 accepted and of 21 or
+       more refused, ``LOOP_CFG6`` reserved bits, 0x68 to 0x7C refused
+     - CI
+     - Pass, seed 1
    * - ``corner_epoch_dump``
      - A code rollover, a dump and an epoch on one sample
      - CI
@@ -713,11 +736,20 @@ Failures found against the design are listed below.
      - A ``CMD.START`` that completes while the first output sample of a
        period is open is captured from that output sample. The capture must
        start with the next period, because the open sample's first frame
-       reached the front end before the command.
+       reached the front end before the command. Fixed: the capture gate
+       now holds for the command's frame.
    * - ``acq_multi_dwell``
      - Later captures of a multi-capture dwell start at the first period
        after the replay, not at least 4,096 frames after the previous
+       capture. Fixed: the gate now holds for 4,096 frames after each
        capture.
+   * - ``regs_refused``
+     - ``HO_UPD`` took ``CODE_MS`` 21 and 31 with ``INT_LEN`` 1. Fixed:
+       ``HO_UPD`` and ``UPD_CTRL`` share one rule.
+   * - ``top_short_refused``
+     - A start refused as short without ``START_AT_COUNT`` left
+       ``START_COUNT`` unwritten. Fixed: the write-back no longer depends on
+       the refusal.
 
 Acquisition at the top level
 ----------------------------
@@ -809,10 +841,8 @@ about an hour.
        cycles later (both inside that open output sample): capture frame and
        result against the model
      - CI
-     - Known issue, seed 1 (2,622,933 cycles). The first and third
-       placements match the model. A command one cycle after the
-       ``raw_valid`` cycle is captured from the open output sample (frame
-       74,947) instead of the next period (frame 78,354).
+     - Pass, seed 1 (2,622,933 cycles). All three placements match the
+       model.
    * - ``acq_boc``
      - BOC(1,1)-type search on a 511-chip code with the quarter-chip rerun:
        kept run, peaks, floor and capture against the model (both runs) and
@@ -830,10 +860,8 @@ about an hour.
        bin, the refinement on five pairs of fresh captures, hand-off and first
        dumps, against the model and NumPy
      - CI
-     - Known issue, seed 1 (2,361,301 cycles). The design's search ends at
-       frame 196,763, before the model's twelfth capture is complete,
-       because it spaces the captures by the replay time and not by the
-       4,096-frame rule (``doc/known_issues.rst``).
+     - Pass, seed 1, every result register against the model over the 12
+       captures.
    * - ``acq_cold`` scenario
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking
        (``make acq_cold_scenario``)
