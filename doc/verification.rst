@@ -841,8 +841,8 @@ about an hour.
        cycles later (both inside that open output sample): capture frame and
        result against the model
      - CI
-     - Pass, seed 1 (2,622,933 cycles). All three placements match the
-       model.
+     - Pass, seed 1 (2,663,817 cycles). The captures of all three
+       placements (frames 3,407, 78,354 and 153,300) match the model.
    * - ``acq_boc``
      - BOC(1,1)-type search on a 511-chip code with the quarter-chip rerun:
        kept run, peaks, floor and capture against the model (both runs) and
@@ -860,18 +860,15 @@ about an hour.
        bin, the refinement on five pairs of fresh captures, hand-off and first
        dumps, against the model and NumPy
      - CI
-     - Pass, seed 1, every result register against the model over the 12
-       captures.
+     - Pass, seed 1 (3,584,351 cycles), every result register against the
+       model and NumPy over the 12 captures.
    * - ``acq_cold`` scenario
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking
        (``make acq_cold_scenario``)
      - Long
-     - Fail, ``--prn 3 --cn0 40 --seed 1``, 7,567,931 cycles. The command
-       completes in frame 5, inside the first output sample, and the design
-       captures from frame 0 instead of 40,001, so no result register, dump
-       or measurement matches the model. The signal was still found (0.04
-       chip, -3,000 Hz for -2,929 Hz) and tracked. Before the capture rule
-       was fixed, seed 1 with PRN 1 to 8 passed (54,607,326 cycles) with PRN
-       3 and PRN 8 within half a chip but 266 Hz and 258 Hz off, one bin
-       beside the truth
+     - Pass, PRN 1 to 8, seed 1 (55,087,468 cycles, run before the last
+       change to refused searches), every result, dump and measurement
+       against the model. PRN 3 and PRN 8 end 266 Hz and 258 Hz from truth
+       after the refinement, one step off, with the code phase within half
+       a chip, and both track.
 
