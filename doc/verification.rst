@@ -870,5 +870,6 @@ about an hour.
        change to refused searches), every result, dump and measurement
        against the model. PRN 3 and PRN 8 end 266 Hz and 258 Hz from truth
        after the refinement, one step off, with the code phase within half
-       a chip, and both track.
+       a chip, and both track. PRN 3 alone, seed 1, passed on the final
+       design (8,048,075 cycles).
 
