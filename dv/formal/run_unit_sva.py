@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the DMA and platform unit testbenches with the formal checkers bound in."""
+"""Run the DMA, platform and hand-off benches with the formal checkers bound in."""
 
 import argparse
 import pathlib
@@ -19,8 +19,14 @@ PLATFORM_SOURCES = [
     "dv/unit/platform/olt_platform_tb.sv",
 ]
 
+HANDOFF_SOURCES = [
+    "rtl/olt_pkg.sv", "rtl/track/olt_track_pkg.sv", "rtl/track/olt_ctx_csr.sv",
+    "rtl/track/olt_handoff.sv", "rtl/track/olt_ctx_flags.sv", "dv/formal/olt_handoff_slice.sv",
+    "dv/formal/olt_handoff_sva.sv", "dv/formal/handoff_bind.sv", "dv/formal/olt_handoff_tb.sv",
+]
+
 FAILED = re.compile(r"[Aa]ssertion (?:failed in |)([\w.\[\]]*\w_a\b)")
-CHECKER = re.compile(r"u_(?:dma|ring|axi|arbiter|codemem|regs)_sva")
+CHECKER = re.compile(r"u_(?:dma|ring|axi|arbiter|codemem|regs|handoff)_sva")
 
 
 def build(command, log):
@@ -50,7 +56,7 @@ def main():
     parser.add_argument("--build", default="build/formal/unit_sva")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--rtl", default="rtl", help="RTL tree to build, a copy for fault runs")
-    parser.add_argument("--bench", choices=["dma", "platform", "all"], default="all")
+    parser.add_argument("--bench", choices=["dma", "platform", "handoff", "all"], default="all")
     args = parser.parse_args()
 
     build_dir = pathlib.Path(args.build).resolve()
@@ -69,6 +75,11 @@ def main():
     if args.bench in ("platform", "all"):
         benches.append(build_dir / "platform")
         results.extend(run_platform(args, build_dir, rtl))
+
+    # Build the hand-off bench with its ownership checker
+    if args.bench in ("handoff", "all"):
+        benches.append(build_dir / "handoff")
+        results.extend(run_handoff(args, build_dir, rtl))
 
     # Check that the checkers were bound in
     for bench in benches:
@@ -129,6 +140,28 @@ def run_platform(args, build_dir, rtl):
                            lambda text: re.search(r"^PASS", text, re.M) is not None))
     else:
         print("formal_unit_sva: platform bench build failed")
+        results.append(False)
+
+    return results
+
+
+def run_handoff(args, build_dir, rtl):
+    results = []
+    print("formal_unit_sva: building the hand-off bench", flush=True)
+    sources = [s.replace("rtl/", f"{rtl}/", 1) if s.startswith("rtl/") else s
+               for s in HANDOFF_SOURCES]
+    handoff_obj = build_dir / "handoff"
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+               "-Wno-style", "-O1", "-j", "2", "--Mdir", str(handoff_obj), "-o",
+               "olt_handoff_tb", "--top-module", "olt_handoff_tb", f"-I{rtl}/common"] + sources
+    if build(command, build_dir / "handoff_build.log"):
+        results.append(run("handoff", [str(handoff_obj / "olt_handoff_tb"),
+                                       f"+verilator+seed+{args.seed}",
+                                       "+verilator+error+limit+20"],
+                           build_dir / "handoff.log",
+                           lambda text: re.search(r"^PASS", text, re.M) is not None))
+    else:
+        print("formal_unit_sva: hand-off bench build failed")
         results.append(False)
 
     return results
