@@ -84,10 +84,12 @@ Features not built or not reachable
      - The specification does not say that ``RESAMPLE_RATE`` must be stable
        for one output sample (up to 256 frames) before ``START``. A search
        started sooner captures and hands off with a slightly drifted phase.
-   * - Formal proofs not written
-     - The hand-off against APB on one channel is not proved. The dump
-       queue is proved only with two lanes dumping and for 12 cycles from
-       reset, and its drain bound is checked only in simulation.
+   * - Formal proofs at reduced size
+     - The dump queue is proved only with two lanes dumping and for 12
+       cycles from reset, and its drain bound is checked only in
+       simulation. The hand-off is proved with channels 0 to 3 in use,
+       behind abstract lanes and shadow port, and its 12-cycle answer bound
+       rests on an assumed shadow port wait of 9 cycles (``make formal``).
 
 Tests not run, failing or weak
 ------------------------------
@@ -198,3 +200,11 @@ Tests not run, failing or weak
        meets a refused load, so whether that load's ``CH_LATE`` or
        ``CH_REFUSED`` bit and ``START_COUNT`` write-back survive the reset is
        not stated or tested.
+   * - Hand-off meeting an APB start
+     - The specification says that a hand-off wins over a ``CH_POOL`` write
+       that clears the chosen channel's bit, but not what happens when APB
+       then writes ``GO`` to that channel before the hand-off's row write.
+       The proof's cover ``ho_race_started_c`` reaches it: the hand-off
+       loads the channel with the APB start already pending and sets
+       ``GO`` again. Which descriptor the start uses, and whether a second
+       start follows, is not specified or tested.

@@ -4,15 +4,16 @@ Formal proofs
 The units whose faults are hardest to reach in simulation carry formal
 proofs: the code SRAM arbiter and port, the APB path to the code SRAM, the
 acquisition replica FIFO, the register file, the front-end requantizer, the
-tracking dump queue, and the DMA rings with their record sources and AXI
-write manager. Each property is written twice. A proof harness in
+tracking dump queue, the DMA rings with their record sources and AXI
+write manager, and the acquisition hand-off against APB register writes.
+Each property is written twice. A proof harness in
 ``dv/formal/*_fv.sv`` instantiates the unit, constrains its inputs with
 assumptions and states the property as a clocked assertion of one
 expression, which SymbiYosys reads through ``read_slang``. The same property
 is written as a concurrent assertion in a checker module
-(``dv/formal/olt_unit_sva.sv``, ``dv/formal/dma_bind.sv`` and
-``dv/formal/dma_record_bind.sv``), bound into the unit and run by Verilator
-on the unit testbenches.
+(``dv/formal/olt_unit_sva.sv``, ``dv/formal/dma_bind.sv``,
+``dv/formal/dma_record_bind.sv`` and ``dv/formal/olt_handoff_sva.sv``),
+bound into the unit and run by Verilator on the unit testbenches.
 
 Running the proofs
 ~~~~~~~~~~~~~~~~~~
@@ -33,11 +34,13 @@ Running the proofs
        missing property and on any tool error. Each task stops after 600
        seconds, and its open properties then count as undecided.
    * - ``formal_unit_sva``
-     - Builds the DMA testbench (``dv/unit/dma``) and the register file,
-       time base and code SRAM testbench (``dv/unit/platform``) with the
-       checkers bound in, runs every DMA test and the platform test at
-       ``FORMAL_SEED``, and fails on any assertion failure, on a failing
-       test and when a checker is missing from a built model.
+     - Builds the DMA testbench (``dv/unit/dma``), the register file,
+       time base and code SRAM testbench (``dv/unit/platform``) and the
+       hand-off bench (``dv/formal/olt_handoff_tb.sv``) with the checkers
+       bound in, runs every DMA test, the platform test and 200,000 cycles
+       of the hand-off bench at ``FORMAL_SEED``, and fails on any assertion
+       failure, on a failing test and when a checker is missing from a
+       built model.
    * - ``formal_sva``
      - Not part of ``make formal``. A random bench
        (``dv/formal/olt_formal_tb.sv``) drives the arbiter, code SRAM,
@@ -53,7 +56,9 @@ Proofs run at the real widths of ``olt_pkg``. Where a range comes from a
 register rather than a width, the harness restricts it. The dump queue is
 proved at a small size, with only two of its eight lanes dumping. The DMA ring is
 proved for ``SIZE`` up to 5 and the DMA record path for ``SIZE`` up to 4,
-with 16-bit indices and 40-bit addresses.
+with 16-bit indices and 40-bit addresses. The hand-off is proved with all 96
+channels in the flags, of which channels 0 to 3 (lane 0) can be pooled,
+written or started.
 
 Engines
 ~~~~~~~
@@ -447,8 +452,120 @@ runs in the same call.
      - 3 s
      - ``formal``
 
-The task times are those of the ``formal_proofs`` printout. Tasks of one
-``.sby`` file run two at a time. A full ``make formal`` took 11 minutes 44
+   * - ``ho_apb_no_row_write_a``, ``ho_apb_no_ctrl_event_a``
+     - Hand-off
+     - No APB descriptor word reaches the shadow row, and no ``GO``, stop
+       or ``ARM`` leaves the register port, for a channel whose
+       ``CH_POOL`` bit is set
+     - pdr
+     - Unbounded
+     - Pass
+     - 31 s
+     - ``formal``
+   * - ``ho_apb_refused_a``
+     - Hand-off
+     - A descriptor write to a channel whose ``CH_POOL`` bit is set when it
+       is answered is answered with an error
+     - pdr
+     - Unbounded
+     - Pass
+     - 31 s
+     - ``formal``
+   * - ``ho_load_free_a``, ``ho_load_lowest_a``
+     - Hand-off
+     - A hand-off loads a channel that was pooled and idle (no ``GO``
+       pending, not starting, not active) when the request was taken, and
+       the lowest such channel
+     - pdr
+     - Unbounded
+     - Pass
+     - 31 s
+     - ``formal``
+   * - ``ho_load_still_free_a``
+     - Hand-off
+     - When it loads, the channel is still pooled and idle, unless an APB
+       ``CH_POOL`` write cleared its bit since the take (the hand-off then
+       wins)
+     - pdr
+     - Unbounded
+     - Pass
+     - 31 s
+     - ``formal``
+   * - ``ho_load_clears_pool_a``
+     - Hand-off
+     - In the cycle after a load the channel's ``CH_POOL`` bit is clear,
+       also when an APB write sets it in the load cycle, so APB owns the
+       channel from then on
+     - pdr
+     - Unbounded
+     - Pass
+     - 31 s
+     - ``formal``
+   * - ``ho_pool_exact_a``
+     - Hand-off
+     - ``CH_POOL`` equals a model that changes only by APB writes to
+       ``CH_POOL`` and by the load of the hand-off that takes the channel
+     - pdr
+     - Unbounded
+     - Pass
+     - 31 s
+     - ``formal``
+   * - ``ho_load_once_a``
+     - Hand-off
+     - No hand-off loads a channel that an earlier hand-off loaded, unless
+       an APB write has set its ``CH_POOL`` bit since
+     - pdr
+     - Unbounded
+     - Pass
+     - 31 s
+     - ``formal``
+   * - ``ho_none_free_a``, ``ho_found_a``
+     - Hand-off
+     - With no pooled idle channel at the take, the hand-off loads nothing
+       and answers ``ok`` low, so no pool bit changes. With one, it answers
+       ``ok`` high unless a tracking soft reset meets it
+     - pdr
+     - Unbounded
+     - Pass
+     - 31 s
+     - ``formal``
+   * - ``ho_answer_a``
+     - Hand-off
+     - Each answer belongs to an open request, and ``ok`` and ``channel``
+       report the load it made
+     - pdr
+     - Unbounded
+     - Pass
+     - 31 s
+     - ``formal``
+   * - ``ho_answer_bound_a``
+     - Hand-off
+     - A request is answered within 12 cycles once the shadow port is ready
+       and no tracking soft reset runs, given a port grant within 9 cycles
+     - pdr
+     - Unbounded
+     - Pass
+     - 31 s
+     - ``formal``
+   * - ``ho_race_load_c``, ``ho_race_started_c``, ``ho_none_free_c``,
+       ``ho_apb_refused_c``, ``ho_second_load_c``, ``ho_answer_bound_c``
+     - Hand-off
+     - A load after an APB write cleared the chosen bit, a load of a
+       channel that APB started after clearing its bit, an answer with no
+       channel, a refused descriptor write, a second load, and an answer
+       after exactly 12 cycles occur from reset, so the 12-cycle bound is
+       tight
+     - yices
+     - 24 cycles
+     - Reached at steps 6, 12, 5, 6, 10 and 15
+     - 25 s
+     - ``formal``
+
+The task times are those of the ``formal_proofs`` printout. The hand-off
+rows give the times of a later full run, in which ``formal_proofs`` passed
+all 89 properties, and the hand-off bench of ``formal_unit_sva`` took about
+16 seconds to build and run. Tasks of one ``.sby`` file run two at a
+time. A full ``make formal`` took 11 minutes 44
 seconds on two cores of a machine that other jobs kept loaded (load average
 about 7 to 11 on 8 cores), most of it in the AXI write-manager and replica
 tasks, and the rest for building and running the two unit testbenches. The
@@ -565,6 +682,27 @@ testbenches apply resets in mid-run.
        carries at most 4. ``meas_valid`` is free. The subordinate answers
        only bursts whose data it has taken, with any response code.
        Record contents are not checked.
+   * - Hand-off
+     - ``olt_ctx_csr``, ``olt_handoff`` and ``olt_ctx_flags`` as
+       ``olt_ctx`` connects them (``dv/formal/olt_handoff_slice.sv``), with
+       the lanes and the shadow descriptors replaced by free inputs. The
+       register port follows ``olt_regs``: a request is held until its
+       ready, no request is offered in the cycle after the ready or while
+       the tracking soft reset runs, and the soft reset is otherwise free.
+       Acquisition holds a request until its answer and drops it for one
+       cycle after. The shadow port is ready from at most 48 cycles after
+       reset on, grants only what is requested, answers a register row in
+       the cycle after its grant with free data, and grants a waiting
+       hand-off row write within 9 cycles. That figure comes from the
+       port's priority (one register read-modify-write in progress and the
+       ``START_COUNT`` write-backs of four lanes at 2 cycles each) and is
+       assumed, not proved, because ``olt_shadow`` is not in the slice. A
+       lane takes ``GO`` or stop only as the flags show them, takes
+       ``GO`` only of an idle channel, and a channel leaves idle only in
+       the cycle after its ``GO`` is taken. Loads, commits and the loop
+       engine's commit takes are tied off, so ``ARM`` runs only as far as
+       the register port. Only channels 0 to 3 can be pooled, written or
+       started (``CH_POOL`` words 1 and 2 are not written).
 
 Concurrent assertions in the unit testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -596,6 +734,16 @@ the harnesses in these points:
 - ``dma_record_addr_a`` checks in every ring that a record is placed at
   ``BASE`` + index x record size. It has no proof, because the proofs run
   at a ``SIZE`` of at most 5 (see the open issue below).
+- The hand-off checker (``u_handoff_sva``) states the 13 hand-off
+  properties as implications, and ``ho_answer_bound_a`` as a bounded
+  delay. It is bound into the hand-off slice in a random bench
+  (``dv/formal/olt_handoff_tb.sv``) that drives 16 channels of lanes 0 and
+  1 within the proof assumptions, with ``CH_POOL``, ``GO``, stop and
+  descriptor writes, hand-off requests and tracking soft resets. It does
+  not write ``ARM``, because the slice has no loads to retire an early
+  ``ARM``. At seed 1 the bench made 2,314 loads and 4,237 answers with no
+  channel, 12 hand-offs met a soft reset, and 3,366 descriptor writes to
+  pooled channels were refused.
 - The harness-only helpers (``cm_shadow_room_a``, ``dma_tally_match_a``,
   ``dma_slot_match_a``, ``dma_split_slot_a``, ``dma_split_follow_a``) have
   no twin.
@@ -703,10 +851,75 @@ the address wraps within 4 MB of ``BASE``: with ``SIZE`` 2,000 and ``BASE``
 ``dma_record_addr_a`` and the unit's own ``blocks_fit_a`` from record 1,338
 on. The proofs and the unit testbench use small rings and do not reach it.
 
+The hand-off proofs were shown to fail with the deliberate test bugs below,
+each applied once to a copy of ``rtl`` and run with the ``prove`` task alone.
+``abc pdr`` stops at the first failing assertion, so where a bug breaks
+several properties, a second run kept only the named one. Each bug was also
+run through ``dv/formal/run_unit_sva.py --bench handoff --rtl <copy>``, and
+the checker reported the failures in the last column. They are not part
+of any target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 26 26
+
+   * - File
+     - Change
+     - Proof result
+     - Bound assertions that failed
+   * - ``olt_ctx_csr.sv``
+     - ``CH_POOL`` left out of the descriptor word refusal
+     - ``ho_apb_no_row_write_a`` fails at step 9, and alone
+       ``ho_apb_refused_a`` at step 12
+     - ``ho_apb_no_row_write_a``, ``ho_apb_refused_a``
+   * - ``olt_ctx_csr.sv``
+     - ``CH_POOL`` left out of the ``CH_CTRL`` write refusal
+     - ``ho_apb_no_ctrl_event_a`` fails at step 5
+     - ``ho_apb_no_ctrl_event_a``, ``ho_apb_refused_a``
+   * - ``olt_ctx_flags.sv``
+     - A load leaves the pool bit set
+     - ``ho_load_clears_pool_a`` and ``ho_pool_exact_a`` fail at step 7,
+       and alone ``ho_load_once_a`` at step 16
+     - ``ho_load_clears_pool_a``, ``ho_pool_exact_a``
+   * - ``olt_handoff.sv``
+     - The free set is taken as every channel
+     - ``ho_load_free_a`` and ``ho_load_still_free_a`` fail at step 5
+     - ``ho_load_free_a``, ``ho_load_still_free_a``, ``ho_none_free_a``,
+       ``ho_load_once_a``
+   * - ``olt_handoff.sv``
+     - The highest free channel is picked
+     - ``ho_load_lowest_a`` fails at step 5
+     - ``ho_load_lowest_a``
+   * - ``olt_handoff.sv``
+     - ``ok`` is set from the pick, not from the load
+     - ``ho_answer_a`` fails at step 6
+     - ``ho_answer_a``
+   * - ``olt_handoff.sv``
+     - The answer does not wait for the row write
+     - ``ho_found_a`` fails at step 10
+     - ``ho_found_a``
+   * - ``olt_handoff.sv``
+     - A request is taken only while a channel is free
+     - ``ho_load_free_a`` and ``ho_none_free_a`` fail at step 5, and alone
+       ``ho_answer_bound_a`` at step 32
+     - ``ho_answer_bound_a``
+
+Hand-off response bound
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification gives no cycle bound for the hand-off answer. It requires
+only that the channel start at ``S``, 4,096 frames (49,152 cycles) after the
+hand-off computation begins. The hand-off port takes the request, picks the
+channel in the next cycle and requests the bank port in the third, and
+``done`` follows one cycle after the row write. ``ho_answer_bound_a`` proves
+the answer within 12 cycles of a request once the shadow port is ready and
+no tracking soft reset runs, given the assumed port wait of 9 cycles.
+
 Not done
 ~~~~~~~~
 
-- The hand-off against APB on one channel is not proved. No harness exists
-  for it.
+- The hand-off proof assumes the 9-cycle wait of the shadow port and does
+  not prove it, and it uses abstract lanes with loads and ``ARM`` commits
+  tied off (see the assumptions above).
 - The dump queue is proved only at two lanes and 12 cycles, and its drain
   bound has no proof (see the assumptions above).

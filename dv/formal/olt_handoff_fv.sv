@@ -7,20 +7,20 @@ module olt_handoff_fv
     parameter int unsigned PortWait = 9,
     parameter int unsigned UsedChannels = 4
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          kill_i,
-    input logic [       SlotWidth-1:0]   slot_i,
-    input logic                          take_go_i,
-    input logic                          take_stop_i,
-    input logic [    UsedChannels-1:0]   used_starting_i,
-    input logic [    UsedChannels-1:0]   used_active_i,
-    input olt_csr_req_t                               csr_req_i,
-    input logic                                       handoff_valid_i,
-    input logic                                       shadow_ready_i,
-    input logic                                       csr_grant_i,
-    input olt_desc_words_t                            csr_row_i,
-    input logic                                       handoff_grant_i
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               kill_i,
+    input logic            [   SlotWidth-1:0] slot_i,
+    input logic                               take_go_i,
+    input logic                               take_stop_i,
+    input logic            [UsedChannels-1:0] used_starting_i,
+    input logic            [UsedChannels-1:0] used_active_i,
+    input olt_csr_req_t                       csr_req_i,
+    input logic                               handoff_valid_i,
+    input logic                               shadow_ready_i,
+    input logic                               csr_grant_i,
+    input olt_desc_words_t                    csr_row_i,
+    input logic                               handoff_grant_i
 );
 
   localparam int unsigned ReadyCycles = 48;
@@ -198,10 +198,10 @@ module olt_handoff_fv
       slot_q <= '0;
       busy_q <= '0;
     end else begin
-      csr_open_q <= csr_req_i.valid && !csr_rsp.ready;
+      csr_open_q  <= csr_req_i.valid && !csr_rsp.ready;
       csr_ready_q <= csr_rsp.ready;
-      csr_req_q <= csr_req_i;
-      ref_pool_q <= ref_pool_d;
+      csr_req_q   <= csr_req_i;
+      ref_pool_q  <= ref_pool_d;
       if (csr_first) begin
         desc_write_q   <= csr_req_i.write && desc_access;
         desc_channel_q <= desc_channel;
@@ -216,7 +216,7 @@ module olt_handoff_fv
         loaded_q <= 1'b0;
       end else begin
         apb_cleared_q <= apb_cleared_q | pool_cleared;
-        kill_seen_q <= kill_seen_q || kill_i;
+        kill_seen_q   <= kill_seen_q || kill_i;
       end
       if (handoff_rsp.done) begin
         handoff_open_q <= 1'b0;
@@ -227,8 +227,7 @@ module olt_handoff_fv
       end
       load_last_q <= handoff_we;
       load_last_channel_q <= handoff_channel;
-      owned_q <= (owned_q & ~pool_set) |
-          (handoff_we ? channel_set_t'(1) << handoff_channel : '0);
+      owned_q <= (owned_q & ~pool_set) | (handoff_we ? channel_set_t'(1) << handoff_channel : '0);
 
       // Waits of the shadow port and of the answer
       if (ready_count_q != ($clog2(ReadyCycles + 1))'(ReadyCycles)) begin
@@ -291,8 +290,9 @@ module olt_handoff_fv
         ((csr_shadow_read || csr_shadow_write || csr_shadow_fetch) && shadow_ready_i && !kill_i));
     assume (csr_row_done == csr_grant_q);
     assume (!handoff_grant_i || (handoff_port_req && shadow_ready_i));
-    assume (!(handoff_port_req && shadow_ready_i && !handoff_grant_i &&
-        port_wait_q >= ($clog2(PortWait + 2))'(PortWait)));
+    assume (!(handoff_port_req && shadow_ready_i && !handoff_grant_i && port_wait_q >= ($clog2(
+        PortWait + 2
+    ))'(PortWait)));
   end
 
   // Lanes: take a start or stop only as shown, a start only of an idle channel, and a
@@ -320,8 +320,9 @@ module olt_handoff_fv
 
   // Exclusive ownership: APB writes no descriptor of a pooled channel
   ho_apb_no_row_write_a :
-  assert property (@(posedge clk_i) !rst_ni ||
-      !(csr_shadow_write && ref_pool_q[lane_channel(csr_lane, csr_slot)]));
+  assert property (@(posedge clk_i) !rst_ni || !(csr_shadow_write && ref_pool_q[lane_channel(
+      csr_lane, csr_slot
+  )]));
 
   ho_apb_no_ctrl_event_a :
   assert property (@(posedge clk_i) !rst_ni || !(event_valid && ref_pool_q[event_channel]));
@@ -367,12 +368,16 @@ module olt_handoff_fv
 
   // Progress: answered within PortWait + 3 cycles of a request with the port ready
   ho_answer_bound_a :
-  assert property (@(posedge clk_i) !rst_ni ||
-      answer_wait_q <= ($clog2(AnswerBound + 2))'(AnswerBound));
+  assert property (@(posedge clk_i) !rst_ni || answer_wait_q <= ($clog2(
+      AnswerBound + 2
+  ))'(AnswerBound));
 
   // Reach the cases the properties are about
   ho_race_load_c :
   cover property (@(posedge clk_i) rst_ni && handoff_we && apb_cleared_q[handoff_channel]);
+
+  ho_race_started_c :
+  cover property (@(posedge clk_i) rst_ni && handoff_we && !idle_now[handoff_channel]);
 
   ho_none_free_c :
   cover property (@(posedge clk_i) rst_ni && handoff_rsp.done && !handoff_rsp.ok && !kill_seen_q);
@@ -385,7 +390,8 @@ module olt_handoff_fv
   cover property (@(posedge clk_i) rst_ni && handoff_we && owned_q != '0);
 
   ho_answer_bound_c :
-  cover property (@(posedge clk_i) rst_ni && handoff_rsp.done &&
-      answer_wait_q == ($clog2(AnswerBound + 2))'(AnswerBound));
+  cover property (@(posedge clk_i) rst_ni && handoff_rsp.done && answer_wait_q == ($clog2(
+      AnswerBound + 2
+  ))'(AnswerBound));
 
 endmodule

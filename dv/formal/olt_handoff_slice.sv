@@ -9,9 +9,9 @@ module olt_handoff_slice
     input logic kill_i,
 
     // Lanes
-    input logic [SlotWidth-1:0]                slot_i,
-    input logic [ NumLanes-1:0]                take_go_i,
-    input logic [ NumLanes-1:0]                take_stop_i,
+    input logic [SlotWidth-1:0]               slot_i,
+    input logic [ NumLanes-1:0]               take_go_i,
+    input logic [ NumLanes-1:0]               take_stop_i,
     input logic [ NumLanes-1:0][NumSlots-1:0] starting_i,
     input logic [ NumLanes-1:0][NumSlots-1:0] active_i,
 
@@ -24,27 +24,27 @@ module olt_handoff_slice
     output olt_handoff_rsp_t handoff_rsp_o,
 
     // Shadow port
-    input  logic                   shadow_ready_i,
-    input  logic                   csr_grant_i,
-    input  logic                   csr_row_done_i,
-    input  olt_desc_words_t        csr_row_i,
-    output logic                   csr_shadow_read_o,
-    output logic                   csr_shadow_write_o,
-    output logic                   csr_shadow_fetch_o,
-    output logic [  LaneWidth-1:0] csr_lane_o,
-    output logic [  SlotWidth-1:0] csr_slot_o,
-    input  logic                   handoff_grant_i,
-    output logic                   handoff_req_o,
-    output logic                   handoff_we_o,
-    output logic [ChannelWidth-1:0] handoff_channel_o,
+    input  logic                               shadow_ready_i,
+    input  logic                               csr_grant_i,
+    input  logic                               csr_row_done_i,
+    input  olt_desc_words_t                    csr_row_i,
+    output logic                               csr_shadow_read_o,
+    output logic                               csr_shadow_write_o,
+    output logic                               csr_shadow_fetch_o,
+    output logic            [   LaneWidth-1:0] csr_lane_o,
+    output logic            [   SlotWidth-1:0] csr_slot_o,
+    input  logic                               handoff_grant_i,
+    output logic                               handoff_req_o,
+    output logic                               handoff_we_o,
+    output logic            [ChannelWidth-1:0] handoff_channel_o,
 
     // Flags
-    output logic [NumLanes-1:0][NumSlots-1:0] pool_o,
-    output logic [NumLanes-1:0][NumSlots-1:0] go_pend_o,
-    output logic [NumLanes-1:0][NumSlots-1:0] stop_pend_o,
-    output logic [NumLanes-1:0][NumSlots-1:0] stopping_o,
-    output logic                               event_valid_o,
-    output logic [          ChannelWidth-1:0] event_channel_o
+    output logic [    NumLanes-1:0][NumSlots-1:0] pool_o,
+    output logic [    NumLanes-1:0][NumSlots-1:0] go_pend_o,
+    output logic [    NumLanes-1:0][NumSlots-1:0] stop_pend_o,
+    output logic [    NumLanes-1:0][NumSlots-1:0] stopping_o,
+    output logic                                  event_valid_o,
+    output logic [ChannelWidth-1:0]               event_channel_o
 );
 
   typedef logic [NumLanes-1:0][NumSlots-1:0] channel_vec_t;

@@ -6,25 +6,25 @@ module olt_handoff_sva
 #(
     parameter int unsigned AnswerBound = 12
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic                                      kill_i,
-    input logic             [NumLanes-1:0][NumSlots-1:0] starting_i,
-    input logic             [NumLanes-1:0][NumSlots-1:0] active_i,
-    input olt_csr_req_t                              csr_req_i,
-    input olt_csr_rsp_t                              csr_rsp_o,
-    input olt_handoff_req_t                          handoff_req_i,
-    input olt_handoff_rsp_t                          handoff_rsp_o,
-    input logic                                      shadow_ready_i,
-    input logic                                      csr_shadow_write_o,
-    input logic             [   LaneWidth-1:0]       csr_lane_o,
-    input logic             [   SlotWidth-1:0]       csr_slot_o,
-    input logic                                      handoff_we_o,
-    input logic             [ChannelWidth-1:0]       handoff_channel_o,
-    input logic             [NumLanes-1:0][NumSlots-1:0] pool_o,
-    input logic             [NumLanes-1:0][NumSlots-1:0] go_pend_o,
-    input logic                                      event_valid_o,
-    input logic             [ChannelWidth-1:0]       event_channel_o
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input logic                                              kill_i,
+    input logic             [    NumLanes-1:0][NumSlots-1:0] starting_i,
+    input logic             [    NumLanes-1:0][NumSlots-1:0] active_i,
+    input olt_csr_req_t                                      csr_req_i,
+    input olt_csr_rsp_t                                      csr_rsp_o,
+    input olt_handoff_req_t                                  handoff_req_i,
+    input olt_handoff_rsp_t                                  handoff_rsp_o,
+    input logic                                              shadow_ready_i,
+    input logic                                              csr_shadow_write_o,
+    input logic             [   LaneWidth-1:0]               csr_lane_o,
+    input logic             [   SlotWidth-1:0]               csr_slot_o,
+    input logic                                              handoff_we_o,
+    input logic             [ChannelWidth-1:0]               handoff_channel_o,
+    input logic             [    NumLanes-1:0][NumSlots-1:0] pool_o,
+    input logic             [    NumLanes-1:0][NumSlots-1:0] go_pend_o,
+    input logic                                              event_valid_o,
+    input logic             [ChannelWidth-1:0]               event_channel_o
 );
 
   typedef logic [NumChannels-1:0] channel_set_t;
@@ -113,7 +113,7 @@ module olt_handoff_sva
         loaded_q <= 1'b0;
       end else begin
         apb_cleared_q <= apb_cleared_q | pool_cleared;
-        kill_seen_q <= kill_seen_q || kill_i;
+        kill_seen_q   <= kill_seen_q || kill_i;
       end
       if (handoff_rsp_o.done) begin
         handoff_open_q <= 1'b0;
@@ -130,7 +130,9 @@ module olt_handoff_sva
   // Exclusive ownership: APB writes no descriptor of a pooled channel
   ho_apb_no_row_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      csr_shadow_write_o |-> !ref_pool_q[lane_channel(csr_lane_o, csr_slot_o)])
+      csr_shadow_write_o |-> !ref_pool_q[lane_channel(
+      csr_lane_o, csr_slot_o
+  )])
   else $error("assertion %m failed");
 
   ho_apb_no_ctrl_event_a :
@@ -161,14 +163,14 @@ module olt_handoff_sva
   else $error("assertion %m failed");
 
   ho_load_clears_pool_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      handoff_we_o |=> !pool_flat[$past(handoff_channel_o)])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handoff_we_o |=> !pool_flat[$past(
+      handoff_channel_o
+  )])
   else $error("assertion %m failed");
 
   // Pool bits follow APB writes and hand-off loads only
   ho_pool_exact_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pool_flat == ref_pool_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pool_flat == ref_pool_q)
   else $error("assertion %m failed");
 
   ho_load_once_a :

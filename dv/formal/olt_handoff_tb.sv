@@ -93,7 +93,7 @@ module olt_handoff_tb;
   logic [NumLanes-1:0][NumSlots-1:0] stop_taken;
 
   always_comb begin
-    take_go = '0;
+    take_go   = '0;
     take_stop = '0;
     for (int l = 0; l < NumLanes; l++) begin
       take_go[l] = go_pend[l][slot] && !stopping[l][slot] && !starting[l][slot] &&
@@ -122,7 +122,7 @@ module olt_handoff_tb;
             active[l][s] <= 1'b0;
             stop_taken[l][s] <= 1'b0;
           end else if (take_go[l] && slot == SlotWidth'(s)) begin
-            starting[l][s] <= 1'b1;
+            starting[l][s]   <= 1'b1;
             lane_timer[l][s] <= 3 + $urandom % 24;
           end else if (take_stop[l] && slot == SlotWidth'(s)) begin
             stop_taken[l][s] <= 1'b1;
@@ -135,7 +135,7 @@ module olt_handoff_tb;
             stop_taken[l][s] <= 1'b0;
           end else if (starting[l][s]) begin
             starting[l][s] <= 1'b0;
-            active[l][s] <= chance(90);
+            active[l][s]   <= chance(90);
           end
         end
       end
@@ -188,23 +188,23 @@ module olt_handoff_tb;
 
   function automatic olt_csr_req_t random_access();
     olt_csr_req_t req;
-    int unsigned pick;
-    int unsigned channel;
+    int unsigned  pick;
+    int unsigned  channel;
     channel = $urandom % UsedChannels;
     pick = $urandom % 100;
     req = '0;
     req.valid = 1'b1;
     if (pick < 30) begin
       req.write = 1'b1;
-      req.addr = CtxBase + 20'h10;
+      req.addr  = CtxBase + 20'h10;
       req.wdata = 32'($urandom & $urandom & 32'(16'hFFFF));
     end else if (pick < 55) begin
       req.write = 1'b1;
-      req.addr = DescBase + DescStride * ApbAddrWidth'(channel);
+      req.addr  = DescBase + DescStride * ApbAddrWidth'(channel);
       req.wdata = chance(60) ? 32'd1 : 32'd0;
     end else if (pick < 75) begin
       req.write = 1'b1;
-      req.addr = DescBase + DescStride * ApbAddrWidth'(channel) + (chance(50) ? 20'h04 : 20'h40);
+      req.addr  = DescBase + DescStride * ApbAddrWidth'(channel) + (chance(50) ? 20'h04 : 20'h40);
       req.wdata = $urandom;
     end else if (pick < 90) begin
       req.addr = CtxBase + (chance(50) ? 20'h10 : 20'h00);
@@ -259,7 +259,7 @@ module olt_handoff_tb;
         end
       end else if (!handoff_done_q && chance(4)) begin
         handoff_req.valid <= 1'b1;
-        handoff_req.desc <= '0;
+        handoff_req.desc  <= '0;
       end
     end
   end
@@ -319,12 +319,13 @@ module olt_handoff_tb;
       @(posedge clk);
       cycle++;
       if (cycle % 50000 == 0) begin
-        $display("handoff_tb: cycle %0d, %0d hand-offs loaded, %0d found none, %0d pooled writes refused",
-                 cycle, handoff_ok, handoff_none, pooled_refused);
+        $display(
+            "handoff_tb: cycle %0d, %0d hand-offs loaded, %0d found none, %0d pooled writes refused",
+            cycle, handoff_ok, handoff_none, pooled_refused);
       end
     end
-    $display("handoff_tb: %0d hand-offs loaded, %0d found none, %0d met a soft reset",
-             handoff_ok, handoff_none, handoff_killed);
+    $display("handoff_tb: %0d hand-offs loaded, %0d found none, %0d met a soft reset", handoff_ok,
+             handoff_none, handoff_killed);
     $display("handoff_tb: %0d CH_POOL writes, %0d descriptor writes to pooled channels refused",
              pool_writes, pooled_refused);
     if (handoff_ok == 0 || handoff_none == 0 || pooled_refused == 0 || pool_writes == 0) begin
