@@ -41,6 +41,9 @@ Running the proofs
        of the hand-off bench at ``FORMAL_SEED``, and fails on any assertion
        failure, on a failing test and when a checker is missing from a
        built model.
+   * - ``formal_handoff``
+     - Part of the two steps above. Runs only the hand-off proofs and the
+       hand-off bench, for work on the hand-off or the register port.
    * - ``formal_sva``
      - Not part of ``make formal``. A random bench
        (``dv/formal/olt_formal_tb.sv``) drives the arbiter, code SRAM,
@@ -564,7 +567,9 @@ runs in the same call.
 The task times are those of the ``formal_proofs`` printout. The hand-off
 rows give the times of a later full run, in which ``formal_proofs`` passed
 all 89 properties, and the hand-off bench of ``formal_unit_sva`` took about
-16 seconds to build and run. Tasks of one ``.sby`` file run two at a
+16 seconds to build and run. That full ``make formal`` passed and took 11
+minutes 39 seconds on six cores of the loaded machine, with two proof tasks
+and two build jobs at a time. Tasks of one ``.sby`` file run two at a
 time. A full ``make formal`` took 11 minutes 44
 seconds on two cores of a machine that other jobs kept loaded (load average
 about 7 to 11 on 8 cores), most of it in the AXI write-manager and replica

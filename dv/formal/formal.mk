@@ -4,7 +4,7 @@ FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_SEED  ?= 1
 FORMAL_CYCLES ?= 200000
 
-.PHONY: formal formal_proofs formal_unit_sva formal_sva
+.PHONY: formal formal_proofs formal_unit_sva formal_sva formal_handoff
 
 formal: formal_proofs formal_unit_sva
 
@@ -13,6 +13,11 @@ formal_proofs:
 
 formal_unit_sva:
 	@python3 dv/formal/run_unit_sva.py --build $(FORMAL_BUILD)/unit_sva --seed $(FORMAL_SEED)
+
+formal_handoff:
+	@TMPDIR=/tmp python3 dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs 2 olt_handoff
+	@python3 dv/formal/run_unit_sva.py --build $(FORMAL_BUILD)/unit_sva --bench handoff \
+	  --seed $(FORMAL_SEED)
 
 formal_sva:
 	@TMPDIR=/tmp python3 dv/formal/run_sva.py --build $(FORMAL_BUILD)/sva --seed $(FORMAL_SEED) \
