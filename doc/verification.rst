@@ -682,7 +682,7 @@ outstanding at the reset.
      - A rising edge on ``time_mark_i``
 
 The figures below come from ``make test coverage COVERAGE=1`` over the
-whole CI suite (74 runs, 66 coverage data files) on this revision, reported
+whole CI suite (91 runs) on this revision, reported
 by ``dv/coverage/run_coverage.py``. No line or branch is excluded.
 
 .. list-table::
@@ -694,10 +694,10 @@ by ``dv/coverage/run_coverage.py``. No line or branch is excluded.
      - Result
    * - Lines of ``rtl/``
      - 90 %
-     - 97.8 % (4,555 of 4,656)
+     - 98.2 % (4,769 of 4,858)
    * - Branches of ``rtl/``
      - 90 %
-     - 97.7 % (3,818 of 3,908)
+     - 98.1 % (3,937 of 4,013)
    * - Cover points
      - reported
      - 15 of 16 hit
@@ -709,7 +709,7 @@ Status
 ------
 
 The whole CI suite passed in one ``make test COVERAGE=1`` on this
-revision (74 of 74 runs). The results in the table are from that run unless
+revision (91 of 91 runs, in the CI run under ``taskset -c 0,1``). The results in the table are from that run unless
 stated. Of the tests of ``make test_long``, ``top_20ms`` and
 ``top_meas_hold`` passed in a run of the whole suite on this design before
 they moved there, and ``top_int_change_ca`` and the ``acq_cold`` scenario
