@@ -15,20 +15,6 @@ Missed targets and sizes
 
    * - Item
      - Reason and best figure
-   * - Full-design timing
-     - ``make synth`` of ``olt_top`` missed 480 MHz in three units, first
-       seen in that run: ``olt_ctx`` -118.0 ps (``paddr_i`` through the
-       register file's combinational request into the fetch staging
-       register), ``olt_acqbuf`` -138.2 ps and ``olt_peak`` -91.2 ps. Every
-       other unit met with at least +140.9 ps. The tracking register port
-       now registers the decoded descriptor access in its first cycle, and
-       ``olt_ctx`` alone (``make synth SYN_TOP=olt_ctx
-       SYN_FILELIST=rtl/olt_ctx.f``) meets 480 MHz with +87.0 ps. The
-       capture buffer and peak paths were pipelined, the multiplier of the
-       peak logic and the hand-off rate adds were split into narrow adds,
-       and ``olt_acq`` alone meets 480 MHz with +409.1 ps (``make synth
-       SYN_TOP=olt_acq SYN_FILELIST=rtl/olt_acq.f``). The full design has
-       not been synthesized again since those changes.
    * - Layout
      - ``make pnr PNR_UNITS=olt_dma`` routed every net with no DRC violation
        and met setup at both corners and hold at the slow corner, but missed
@@ -51,10 +37,10 @@ Missed targets and sizes
        resizer's buffer limit on ``olt_dma``.
    * - CI time
      - CI runs every stage on two jobs and is aimed at half an hour. With
-       every top-level test but four in CI, the coverage build and the 30
-       mutants (nine of which rebuild the whole design), it took 77 min 30 s under
-       ``taskset -c 0,1 .ci/run`` (``doc/verification.rst``), of which the
-       mutants took about 33 minutes.
+       every top-level test but four in CI, the coverage build, the proofs
+       and the 30 mutants, it took 77 min 37 s under ``taskset -c 0,1
+       .ci/run`` (``doc/verification.rst``), of which the tests took about
+       34 minutes, the proofs about 14 and the mutants about 19.
    * - Descriptor write rate
      - A descriptor word write is a read-modify-write of the channel's
        shadow row and takes about 5 cycles instead of 3, so writing all 96

@@ -219,17 +219,17 @@ strobe of the epoch frame to the last write response of the record.
      - ``make meas_target``: 906 cycles
    * - Wall time of CI on two cores
      - About 30 minutes, at most 120
-     - ``taskset -c 0,1 .ci/run`` in a clean clone: 77 min 30 s, passed
+     - ``taskset -c 0,1 .ci/run`` in a clean clone: 77 min 37 s, passed
        (see CI time below), over the aim
 
 CI time
 -------
 
 CI runs every stage on two jobs whatever the machine, so its wall time is
-about the same on two cores as on more. It was measured once with
-``taskset -c 0,1 .ci/run`` in a clean clone, on a machine whose other cores
-were busy with a second full run and with builds, so the figures are upper
-bounds.
+about the same on two cores as on more. It was measured with
+``taskset -c 0,1 .ci/run`` in a clean clone, while the other cores ran a
+synthesis and proofs, so the figures are upper bounds. The stage times are
+sums of the per-run times that the scripts print.
 
 .. list-table::
    :header-rows: 1
@@ -237,19 +237,22 @@ bounds.
 
    * - Stage
      - Wall time
-   * - ``make lint``, ``make elab``, ``make test`` (coverage build 350 s, 74
-       runs on two workers), ``make coverage`` and ``make formal``
-     - about 45 minutes
-   * - ``make mutants``, 30 rows on two workers
-     - about 33 minutes
+   * - ``make lint``, ``make elab``, the coverage build of the harness
+     - about 9 minutes
+   * - ``make test`` (91 runs on two workers) and ``make coverage``
+     - 34 min 21 s
+   * - ``make formal`` (70 properties then, and the checker runs)
+     - about 14 minutes
+   * - ``make mutants``, 30 rows on two workers, with the mutant builds
+       sharing the compiler cache of the main build
+     - about 19 minutes (33 minutes without the cache)
    * - Whole run
-     - 77 min 30 s, passed
+     - 77 min 37 s, passed
 
-A second run of the same command with four test workers and three mutant
-workers on six other cores passed every stage: 74 of 74 test runs in 715 s,
-97.8 % of lines and 97.7 % of branches, 15 of 16 cover points, 62 proof
-properties and 8 checker runs, and the mutant table as listed in
-``doc/design/implementation.rst``.
+The proof of the hand-off against APB joined ``make formal`` after that run.
+It adds about one minute (proofs 31 s and covers 27 s, side by side, and a
+checker bench of about 16 s), and a clean ``make formal`` with it passed on
+other cores (89 properties, 9 checker runs).
 
 Test plan
 ---------

@@ -6,7 +6,7 @@ Synthesis and timing
 
 The block is synthesized with Yosys and timed with OpenROAD on ASAP7 at the
 slow corner (RVT, SS) and 480 MHz, a period of 2,083 ps. You run it on the
-full design, which takes about 45 minutes, or on one unit alone::
+full design, which takes about 80 minutes, or on one unit alone::
 
    make synth BUILD=build_syn
    make synth SYN_TOP=olt_dma SYN_FILELIST=rtl/olt_dma.f SYN_OUT=build/syn/olt_dma
@@ -139,11 +139,11 @@ full design does not need.
      - Worst slack (ps)
      - Total negative slack (ps)
    * - ``u_regs``
-     - 931
-     - 67
+     - 968
+     - 69
      - 0
      - 0
-     - +602.8
+     - +592.0
      - 0
    * - ``u_time``
      - 8,125
@@ -157,91 +157,93 @@ full design does not need.
      - 2,093
      - 0
      - 0
-     - +563.9
+     - +599.9
      - 0
    * - ``g_dfe[1].u_dfe``
-     - 18,653
+     - 18,688
      - 2,093
      - 0
      - 0
-     - +605.1
+     - +591.0
      - 0
    * - ``u_codemem``
-     - 2,057
-     - 351
+     - 2,053
+     - 352
      - 8
      - 0
-     - +712.3
+     - +819.6
      - 0
    * - ``u_ctx``
-     - 77,761
-     - 16,346
+     - 84,689
+     - 17,703
      - 30
-     - 402
-     - -118.0
-     - -35,556.7
+     - 0
+     - +110.5
+     - 0
    * - ``u_ctx/g_lane[0..7].u_lane``, each
-     - 57,092 to 57,186
-     - 16,831 to 16,835
+     - 57,118 to 57,226
+     - 15,271 to 15,275
      - 4
      - 0
-     - +550.2 to +653.6
+     - +538.0 to +692.0
      - 0
    * - ``u_loop``
-     - 67,512
-     - 26,690
-     - 15
+     - 69,461
+     - 26,890
+     - 18
      - 0
-     - +140.9
+     - +294.5
      - 0
    * - ``u_dma``
-     - 13,076
-     - 2,748
+     - 13,118
+     - 2,760
      - 1
      - 0
-     - +592.2
+     - +521.6
      - 0
    * - ``u_acq``
-     - 422,465
-     - 87,035
+     - 421,823
+     - 87,320
      - 8
      - 0
-     - +558.2
+     - +369.7
      - 0
    * - ``u_acq/u_acqbuf``
-     - 6,168
-     - 1,283
+     - 6,889
+     - 1,728
      - 20
-     - 14
-     - -138.2
-     - -1,330.2
-   * - ``u_acq/u_peak``
-     - 31,553
-     - 3,583
      - 0
-     - 197
-     - -91.2
-     - -9,614.5
+     - +768.8
+     - 0
+   * - ``u_acq/u_peak``
+     - 31,191
+     - 4,703
+     - 0
+     - 0
+     - +487.5
+     - 0
    * - ``olt_top`` (glue and ports)
      - 77
      - 2
      - 0
      - 0
-     - +1,196.9
+     - +1,181.6
      - 0
    * - Total
-     - 1,124,093
-     - 278,341
-     - 114
-     - 613
-     - -138.2
-     - -46,501.4
+     - 1,133,120
+     - 269,283
+     - 117
+     - 0
+     - +110.5
+     - 0
 
-The full design has one clock gate (``olt_acq``) and no latch, and
-``repair_design`` added 114,255 buffers. Yosys ran for 31.9 minutes with a
-peak of 3.5 GB and OpenROAD for 10.1 minutes with a peak of 6.4 GB. Most
-flops are the lane contexts and the acquisition cell array, which the flow
-admits as flop arrays.
+Every unit meets 480 MHz. The worst path of the design (+110.5 ps) runs from
+``paddr_i`` into the early ``ARM`` records of ``olt_ctx_flags``. The full
+design has nine clock gates (the acquisition array and the eight lanes) and
+no latch, and ``repair_design`` added 118,999 buffers. Yosys ran for 68.4
+minutes with a peak of 6.65 GB and OpenROAD for 10.6 minutes with a peak of
+6.53 GB. Most flops are the lane contexts and the acquisition cell array,
+which the flow admits as flop arrays.
 
 .. list-table:: Macros of the full design
    :header-rows: 1
@@ -260,7 +262,7 @@ admits as flop arrays.
    * - ``fakeram7_64x256``
      - 30
    * - ``fakeregfile_128x64``
-     - 17
+     - 20
    * - ``fakeregfile_32x46``
      - 32
 
@@ -307,7 +309,7 @@ admits as flop arrays.
 
 Each of these runs took less than a minute per tool and less than 0.4 GB.
 
-.. list-table:: Failing paths of the full design
+.. list-table:: Failing paths of the previous full-design run, since fixed
    :header-rows: 1
    :widths: 18 12 70
 
@@ -327,8 +329,9 @@ Each of these runs took less than a minute per tool and less than 0.4 GB.
      - -91.2
      - ``merge_index_q`` into the sorted list ``u_merge.list_q``
 
-The full-design figures above are from the RTL before the last pipelining
-of the capture buffer and the peak detector. Those two units were then
+These paths failed in the previous full-design run, before the last
+pipelining of the capture buffer and the peak detector and before the
+tracking register port was registered. Those two units were then
 synthesized on their own, and ``olt_acq`` as a whole, with the earlier flow
 script and the macro libraries added, because a full run takes about 45
 minutes. Each unit alone gives a third of the cycle to the logic outside its
@@ -413,8 +416,13 @@ previous RTL and no multiplier path among the 100 worst (down to +577.0 ps)
 with the present one. The worst path of ``olt_peak`` alone is the port path
 from ``cfg_i`` into ``cell_count``, at +134.0 and +62.2 ps in the two runs.
 
-The ``olt_ctx`` path from ``paddr_i`` has not been worked on yet, and the
-full design has not been synthesized again since these changes.
+``olt_ctx_csr`` now registers the decoded channel, lane, slot, word and
+write refusal of a descriptor access in its first cycle, so the shadow, the
+fetch and the flags never see ``paddr_i`` in the cycle it arrives, and the
+measurement latch counts epochs and drops one cycle after the epoch.
+``olt_ctx`` alone then meets 480 MHz with +87.0 ps (``make synth
+SYN_TOP=olt_ctx SYN_FILELIST=rtl/olt_ctx.f``). The full-design table above
+is from a run after all these changes.
 
 Timing fixes
 ~~~~~~~~~~~~
