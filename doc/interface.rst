@@ -955,6 +955,16 @@ Requests that meet
        hand-off writes the start and update groups of the chosen channel,
        clears its pool bit and starts it; the start reaches the channel's
        read stage ``CtrlLatency`` cycles after the hand-off completes.
+   * - Hand-off and APB writes to the chosen channel after its pool bit
+       was cleared
+     - The channel belongs to the hand-off from the cycle in which the
+       hand-off takes the set of free channels until the hand-off has
+       written the channel's descriptor and ``GO``, which is before
+       ``STATUS.HO_DONE`` reads 1. In that time every descriptor write and
+       every ``CH_CTRL`` write to the channel is refused with ``PSLVERR``,
+       whatever its ``CH_POOL`` bit holds, so the channel starts once, with
+       the hand-off's descriptor. A later write meets a channel whose start
+       is pending, as any write after ``GO`` does.
    * - Loop update and commit in one slot
      - The update merges first, checked against the counts held before the
        commit, and its rates drive the advance from this slot's sample. The

@@ -8,8 +8,10 @@ export PLATFORM        = asap7
 export DESIGN_NAME     = $(OLT_UNIT)
 export DESIGN_NICKNAME = $(OLT_UNIT)
 
-# Read the unit's file list with the macro wrappers
-export VERILOG_FILES = $(addprefix $(OLT_ROOT)/,$(filter-out +incdir+%,$(shell cat $(OLT_ROOT)/$(OLT_FILELIST)))) \
+# Read the unit's file list, with its nested lists, and the macro wrappers
+OLT_SOURCES := $(shell cd $(OLT_ROOT) && awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' \
+                 $(OLT_FILELIST))
+export VERILOG_FILES = $(addprefix $(OLT_ROOT)/,$(filter-out +incdir+%,$(OLT_SOURCES))) \
                        $(OLT_ROOT)/rtl/common/olt_ram_1p_macro.sv \
                        $(OLT_ROOT)/rtl/common/olt_ram_1r1w_macro.sv
 export VERILOG_INCLUDE_DIRS = $(OLT_ROOT)/rtl/common
@@ -34,7 +36,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
+# olt_regs is bounded by its pins (826 on a 132 um2 core), so it gets a sparser core
+OLT_UTILIZATION_olt_regs = 20
+export CORE_UTILIZATION ?= $(or $(OLT_UTILIZATION_$(OLT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
