@@ -18,6 +18,12 @@ export VERILOG_INCLUDE_DIRS = $(OLT_ROOT)/rtl/common
 export VERILOG_DEFINES = -D OLT_ASAP7_MACROS -D OLT_ASAP7_CELLS
 export SDC_FILE = $(OLT_ROOT)/syn/pnr/constraint.sdc
 
+# The notch sine tables of olt_dfe are constant and read-only. Yosys infers them as four
+# 512 x 15 memories and maps them to logic, so the flow's limit on memory arrays, which is
+# meant for stores, is raised for that unit alone.
+OLT_MEMORY_MAX_BITS_olt_dfe = 7680
+export SYNTH_MEMORY_MAX_BITS = $(or $(OLT_MEMORY_MAX_BITS_$(OLT_UNIT)),4096)
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
