@@ -910,16 +910,25 @@ Soft resets
      - Effect
    * - ``TRACK``
      - Every channel goes to idle, every ``ARM`` clears, starts not yet
-       loaded are dropped, and the measurement latch is released. A dump
-       whose last sample's read stage is at or before cycle ``W - 5``
-       produces its dump record, where ``W`` is the cycle in which the
-       reset's write completes. A later one does not. The updates of these
-       dumps meet idle channels and are dropped, as are updates waiting in
-       the channels. Descriptors, ``CH_POOL``, ``CH_LATE``, ``CH_REFUSED``,
-       ``LATENCY_MAX``, the code SRAM, and the measurement sequence number
-       and dropped count keep their values. The reset lasts 12 cycles. A
-       hand-off that meets it answers with ``ok`` low. Accesses to
-       descriptors and channel registers stall until the reset ends.
+       loaded are dropped as given below, and the measurement latch is
+       released. A dump whose last sample's read stage is at or before cycle
+       ``W - 5`` produces its dump record, where ``W`` is the cycle in which
+       the reset's write completes. A later one does not. The updates of
+       these dumps meet idle channels and are dropped, as are updates
+       waiting in the channels. A start whose load has its read stage at or
+       before cycle ``W - 6`` completes its load, and a later one is dropped
+       at that load. A completed load that refuses its start sets
+       ``CH_LATE``, ``CH_REFUSED`` or both, and ``IRQ_STATUS.LATE_START``,
+       ``IRQ_STATUS.REFUSED`` or both, as in `Start`_. A completed load of a
+       start without ``START_AT_COUNT``, refused or not, writes ``S`` into
+       ``START_COUNT``. These bits and ``S`` read back from the end of the
+       reset. A dropped load sets no status or interrupt bit and writes
+       nothing back, so ``START_COUNT`` keeps its value. The channel ends
+       idle in both cases. Otherwise descriptors, ``CH_POOL``, ``CH_LATE``,
+       ``CH_REFUSED``, ``LATENCY_MAX``, the code SRAM, and the measurement
+       sequence number and dropped count keep their values. The reset lasts
+       12 cycles. A hand-off that meets it answers with ``ok`` low. Accesses
+       to descriptors and channel registers stall until the reset ends.
    * - ``ACQ``
      - The search in progress is abandoned and acquisition returns to idle
        without a hand-off. Its configuration registers keep their values.
