@@ -87,7 +87,8 @@ module olt_shadow
 
   assign ready_o = !clearing_q;
 
-  // Start count write-backs waiting for the port
+  // Start count write-backs waiting for the port. A load that completes reports S even when
+  // the tracking soft reset follows it, so a write-back is taken and written during the reset.
   logic [NumLanes-1:0] wb_valid_q;
   logic [NumLanes-1:0][SlotWidth-1:0] wb_slot_q;
   logic [NumLanes-1:0][CountWidth-1:0] wb_count_q;
@@ -98,9 +99,9 @@ module olt_shadow
       wb_valid_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NumLanes; l++) begin
-        if (count_we_i[l] && !kill_i) begin
+        if (count_we_i[l]) begin
           wb_valid_q[l] <= 1'b1;
-        end else if (wb_start[l] || kill_i) begin
+        end else if (wb_start[l]) begin
           wb_valid_q[l] <= 1'b0;
         end
       end
@@ -155,7 +156,7 @@ module olt_shadow
           bank_wb_lane[b] = BankLaneWidth'(l);
         end
       end
-      if (clearing_q || rmw_q[b] || kill_i) begin
+      if (clearing_q || rmw_q[b]) begin
         bank_wb[b] = 1'b0;
       end
       bank_handoff[b] = !clearing_q && !rmw_q[b] && !bank_wb[b] && handoff_req_i &&
@@ -325,6 +326,23 @@ module olt_shadow
   assign csr_row_o  = bank_rdata[csr_bank_q];
 
   `OLT_ASSERT_NEVER(count_lost_a, (count_we_i & wb_valid_q & ~wb_start) != '0, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Write-backs taken up to the soft reset's first cycle are written before it ends
+  logic kill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= 1'b0;
+    end else begin
+      kill_q <= kill_i;
+    end
+  end
+
+  `OLT_ASSERT_NEVER(count_after_kill_a, kill_q && !kill_i && (wb_valid_q != '0 || rmw_q != '0),
+                    clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(count_in_kill_a, kill_q && count_we_i != '0, clk_i, rst_ni)
+`endif
   `OLT_ASSERT_NEVER(two_cfg_fetches_a, csr_cfg && fetch_win != '0, clk_i, rst_ni)
   `OLT_ASSERT(one_fetch_grant_a, $onehot0(fetch_win), clk_i, rst_ni)
   `OLT_ASSERT_NEVER(handoff_in_clear_a, clearing_q && handoff_grant_o, clk_i, rst_ni)
