@@ -463,7 +463,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 31 s
+     - 60 s
      - ``formal``
    * - ``ho_apb_refused_a``
      - Hand-off
@@ -472,7 +472,31 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 31 s
+     - 60 s
+     - ``formal``
+   * - ``ho_owned_no_row_write_a``, ``ho_owned_no_ctrl_event_a``,
+       ``ho_owned_refused_a``
+     - Hand-off
+     - From the take until the chosen channel's ``GO`` is pending, no APB
+       descriptor word reaches its shadow row, no ``GO``, stop or ``ARM``
+       of it leaves the register port, and every descriptor or
+       ``CH_CTRL`` write to it is answered with an error, also after an
+       APB ``CH_POOL`` write has cleared its bit. The chosen channel is the
+       lowest pooled idle one at the take. A soft reset or an answer
+       without a load ends the window.
+     - pdr
+     - Unbounded
+     - Pass
+     - 60 s
+     - ``formal``
+   * - ``ho_load_idle_a``
+     - Hand-off
+     - When it loads, the channel is idle (no ``GO`` pending, not
+       starting, not active), so an APB ``GO`` never starts it first
+     - pdr
+     - Unbounded
+     - Pass
+     - 60 s
      - ``formal``
    * - ``ho_load_free_a``, ``ho_load_lowest_a``
      - Hand-off
@@ -482,7 +506,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 31 s
+     - 60 s
      - ``formal``
    * - ``ho_load_still_free_a``
      - Hand-off
@@ -492,7 +516,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 31 s
+     - 60 s
      - ``formal``
    * - ``ho_load_clears_pool_a``
      - Hand-off
@@ -502,7 +526,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 31 s
+     - 60 s
      - ``formal``
    * - ``ho_pool_exact_a``
      - Hand-off
@@ -511,7 +535,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 31 s
+     - 60 s
      - ``formal``
    * - ``ho_load_once_a``
      - Hand-off
@@ -520,7 +544,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 31 s
+     - 60 s
      - ``formal``
    * - ``ho_none_free_a``, ``ho_found_a``
      - Hand-off
@@ -530,7 +554,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 31 s
+     - 60 s
      - ``formal``
    * - ``ho_answer_a``
      - Hand-off
@@ -539,7 +563,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 31 s
+     - 60 s
      - ``formal``
    * - ``ho_answer_bound_a``
      - Hand-off
@@ -548,28 +572,32 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 31 s
+     - 60 s
      - ``formal``
-   * - ``ho_race_load_c``, ``ho_race_started_c``, ``ho_none_free_c``,
+   * - ``ho_race_load_c``, ``ho_race_refused_c``, ``ho_none_free_c``,
        ``ho_apb_refused_c``, ``ho_second_load_c``, ``ho_answer_bound_c``
      - Hand-off
-     - A load after an APB write cleared the chosen bit, a load of a
-       channel that APB started after clearing its bit, an answer with no
-       channel, a refused descriptor write, a second load, and an answer
-       after exactly 12 cycles occur from reset, so the 12-cycle bound is
-       tight
+     - A load after an APB write cleared the chosen bit, an APB ``GO`` to
+       the chosen channel after its bit was cleared that is refused before
+       the load, an answer with no channel, a refused descriptor write, a
+       second load, and an answer after exactly 12 cycles occur from reset,
+       so the 12-cycle bound is tight
      - yices
      - 24 cycles
-     - Reached at steps 6, 12, 5, 6, 10 and 15
-     - 25 s
+     - Reached at steps 6, 9, 5, 6, 10 and 15
+     - 32 s
      - ``formal``
 
 The task times are those of the ``formal_proofs`` printout. The hand-off
-rows give the times of a later full run, in which ``formal_proofs`` passed
-all 89 properties, and the hand-off bench of ``formal_unit_sva`` took about
-16 seconds to build and run. That full ``make formal`` passed and took 11
-minutes 39 seconds on six cores of the loaded machine, with two proof tasks
-and two build jobs at a time. Tasks of one ``.sby`` file run two at a
+rows give the times of ``make formal_handoff`` after the register port was
+made to refuse writes to the channel that a hand-off holds. It passed all 23
+hand-off properties and its bench, and took 1 minute 39 seconds on six
+cores. The full run before that change passed all 89 properties of
+``formal_proofs`` (93 with the four added hand-off assertions), and the
+hand-off bench of ``formal_unit_sva`` took about 16 seconds to build and
+run. That full ``make formal`` passed and took 11 minutes 39 seconds on six
+cores of the loaded machine, with two proof tasks and two build jobs at a
+time. Tasks of one ``.sby`` file run two at a
 time. A full ``make formal`` took 11 minutes 44
 seconds on two cores of a machine that other jobs kept loaded (load average
 about 7 to 11 on 8 cores), most of it in the AXI write-manager and replica
@@ -739,16 +767,17 @@ the harnesses in these points:
 - ``dma_record_addr_a`` checks in every ring that a record is placed at
   ``BASE`` + index x record size. It has no proof, because the proofs run
   at a ``SIZE`` of at most 5 (see the open issue below).
-- The hand-off checker (``u_handoff_sva``) states the 13 hand-off
+- The hand-off checker (``u_handoff_sva``) states the 17 hand-off
   properties as implications, and ``ho_answer_bound_a`` as a bounded
   delay. It is bound into the hand-off slice in a random bench
   (``dv/formal/olt_handoff_tb.sv``) that drives 16 channels of lanes 0 and
   1 within the proof assumptions, with ``CH_POOL``, ``GO``, stop and
   descriptor writes, hand-off requests and tracking soft resets. It does
   not write ``ARM``, because the slice has no loads to retire an early
-  ``ARM``. At seed 1 the bench made 2,314 loads and 4,237 answers with no
-  channel, 12 hand-offs met a soft reset, and 3,366 descriptor writes to
-  pooled channels were refused.
+  ``ARM``. At seed 1 the bench made 2,385 loads and 4,226 answers with no
+  channel, 11 hand-offs met a soft reset, 3,400 descriptor writes to
+  pooled channels were refused, and 2 writes were refused because a
+  hand-off held the channel after its pool bit was cleared.
 - The harness-only helpers (``cm_shadow_room_a``, ``dma_tally_match_a``,
   ``dma_slot_match_a``, ``dma_split_slot_a``, ``dma_split_follow_a``) have
   no twin.
@@ -903,6 +932,11 @@ of any target.
      - The answer does not wait for the row write
      - ``ho_found_a`` fails at step 10
      - ``ho_found_a``
+   * - ``olt_handoff.sv``
+     - The chosen channel is never held (``own_o`` tied low)
+     - ``ho_owned_no_ctrl_event_a`` fails at step 12
+     - ``ho_owned_no_ctrl_event_a``, ``ho_owned_no_row_write_a``,
+       ``ho_owned_refused_a``
    * - ``olt_handoff.sv``
      - A request is taken only while a channel is free
      - ``ho_load_free_a`` and ``ho_none_free_a`` fail at step 5, and alone

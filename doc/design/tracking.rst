@@ -481,16 +481,36 @@ reaches its read stage ``CtrlLatency`` cycles after ``done``. From there the
 start is taken and fetched as for a register ``GO``, and a hand-off never
 writes a staging register.
 
+From the cycle after the pick until the row write, ``olt_handoff`` holds the
+chosen channel (``own_o`` with ``channel_o``, both from flops).
+``olt_ctx_csr`` refuses a descriptor or ``CH_CTRL`` write to a channel that
+is pooled or held, in the first cycle of the access and into the same
+refusal register as before, so the added path is one 7-bit compare beside
+the pool bit's multiplexer. An APB ``CH_POOL`` write that clears the chosen
+bit after the take therefore cannot let a ``GO`` or a descriptor word in
+before the hand-off's own. The take and pick cycles need no hold, because
+the channel's pool bit is still set then, and the next access starts at
+least three cycles after the first cycle of a ``CH_POOL`` write. From the
+row write until ``GO`` is pending, the hand-off's control event makes
+descriptor accesses wait. The hand-off proof states this window (see `Formal
+proofs`_).
+
 The tracking soft reset kills every pipeline stage for twelve cycles, sets
 every channel idle, clears ``GO``, stop, ``ARM`` and commit-waiting flags,
 the early ``ARM`` records,
-fetch requests, staging registers, waiting write-backs and pending updates,
+fetch requests, staging registers and pending updates,
 and releases the measurement latch. The dump queue is not flushed. The kill
 reaches ``srst_req_i`` in the cycle in which the write completes, and a
 dump leaves the lane in stage 5 only if no kill cycle falls in stages 0 to
 4, so a dump whose read stage is five or more cycles before the write's
 completion reaches the queue and the loop engine. Its update later meets an
-idle channel and is dropped. A
+idle channel and is dropped. A load completes in stage 6 on the same terms,
+so a load read six or more cycles before the completion sets its
+``CH_LATE`` and ``CH_REFUSED`` bits and interrupt events, and its
+``START_COUNT`` write-back is queued. Write-backs are not killed: the
+shadow port keeps serving them through the reset, and the last of at most
+four per bank is written at most 8 cycles after the completion, before the
+reset ends (``count_after_kill_a``). A
 read-modify-write already started on a shadow bank completes. Descriptors,
 ``CH_POOL``, ``CH_LATE``, ``CH_REFUSED``, ``LATENCY_MAX``, the sequence number and the drop
 count keep their values. Code word responses that arrive afterwards are

@@ -157,6 +157,7 @@ module olt_handoff_fv
   logic load_last_q;
   logic [ChannelWidth-1:0] load_last_channel_q;
   logic desc_write_q;
+  logic ctrl_go_q;
   logic [ChannelWidth-1:0] desc_channel_q;
   logic [$clog2(ReadyCycles+1)-1:0] ready_count_q;
   logic [$clog2(PortWait+2)-1:0] port_wait_q;
@@ -171,6 +172,31 @@ module olt_handoff_fv
   assign handoff_take = handoff_valid_i && !handoff_open_q && !kill_i;
   assign idle_now = ~(go_pend | starting_i | active_i);
   assign pool_flat = pool;
+
+  // The hand-off owns the lowest pooled idle channel of its take from the take until that
+  // channel's GO is pending, or until a soft reset or an answer without a load
+  logic owner_open_q;
+  logic owner_now;
+  channel_set_t take_free;
+  channel_set_t owner_set;
+  channel_set_t go_flat;
+  logic [ChannelWidth-1:0] owner_channel;
+
+  assign take_free = ref_pool_q & idle_now;
+  assign owner_set = handoff_take ? take_free : snap_q;
+  assign go_flat   = go_pend;
+
+  always_comb begin
+    owner_channel = '0;
+    for (int c = NumChannels - 1; c >= 0; c--) begin
+      if (owner_set[c]) begin
+        owner_channel = ChannelWidth'(c);
+      end
+    end
+  end
+
+  assign owner_now = !kill_i && (handoff_take ? take_free != '0 :
+      owner_open_q && !(loaded_q && go_flat[owner_channel]));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -187,7 +213,9 @@ module olt_handoff_fv
       load_last_q <= 1'b0;
       load_last_channel_q <= '0;
       desc_write_q <= 1'b0;
+      ctrl_go_q <= 1'b0;
       desc_channel_q <= '0;
+      owner_open_q <= 1'b0;
       ready_count_q <= '0;
       port_wait_q <= '0;
       answer_wait_q <= '0;
@@ -203,9 +231,11 @@ module olt_handoff_fv
       csr_req_q   <= csr_req_i;
       ref_pool_q  <= ref_pool_d;
       if (csr_first) begin
-        desc_write_q   <= csr_req_i.write && desc_access;
+        desc_write_q <= csr_req_i.write && desc_access;
+        ctrl_go_q <= csr_req_i.write && desc_access && desc_offset[6:2] == '0 && csr_req_i.wdata[0];
         desc_channel_q <= desc_channel;
       end
+      owner_open_q <= owner_now && !(handoff_rsp.done && !handoff_rsp.ok);
 
       // Hand-off take, loads and answer
       if (handoff_take) begin
@@ -331,6 +361,24 @@ module olt_handoff_fv
   assert property (@(posedge clk_i) !rst_ni ||
       !(csr_rsp.ready && desc_write_q && ref_pool_q[desc_channel_q] && !csr_rsp.err));
 
+  // Exclusive ownership: from the take until its GO is pending, APB writes no descriptor
+  // word and no GO, stop or ARM of the channel that the hand-off owns
+  ho_owned_no_row_write_a :
+  assert property (@(posedge clk_i) !rst_ni || !(csr_shadow_write && owner_now && lane_channel(
+      csr_lane, csr_slot
+  ) == owner_channel));
+
+  ho_owned_no_ctrl_event_a :
+  assert property (@(posedge clk_i) !rst_ni ||
+      !(event_valid && owner_now && event_channel == owner_channel));
+
+  ho_owned_refused_a :
+  assert property (@(posedge clk_i) !rst_ni || !(csr_rsp.ready && desc_write_q && owner_now &&
+      desc_channel_q == owner_channel && !csr_rsp.err));
+
+  ho_load_idle_a :
+  assert property (@(posedge clk_i) !rst_ni || !handoff_we || idle_now[handoff_channel]);
+
   // Exclusive ownership: a hand-off loads only a pooled idle channel
   ho_load_free_a :
   assert property (@(posedge clk_i) !rst_ni || !handoff_we || snap_q[handoff_channel]);
@@ -376,8 +424,9 @@ module olt_handoff_fv
   ho_race_load_c :
   cover property (@(posedge clk_i) rst_ni && handoff_we && apb_cleared_q[handoff_channel]);
 
-  ho_race_started_c :
-  cover property (@(posedge clk_i) rst_ni && handoff_we && !idle_now[handoff_channel]);
+  ho_race_refused_c :
+  cover property (@(posedge clk_i) rst_ni && csr_rsp.ready && csr_rsp.err && ctrl_go_q &&
+      owner_now && desc_channel_q == owner_channel && apb_cleared_q[owner_channel]);
 
   ho_none_free_c :
   cover property (@(posedge clk_i) rst_ni && handoff_rsp.done && !handoff_rsp.ok && !kill_seen_q);

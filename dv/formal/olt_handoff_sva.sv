@@ -85,6 +85,31 @@ module olt_handoff_sva
   assign idle_now = ~(go_pend_o | starting_i | active_i);
   assign pool_flat = pool_o;
 
+  // The hand-off owns the lowest pooled idle channel of its take from the take until that
+  // channel's GO is pending, or until a soft reset or an answer without a load
+  logic owner_open_q;
+  logic owner_now;
+  channel_set_t take_free;
+  channel_set_t owner_set;
+  channel_set_t go_flat;
+  logic [ChannelWidth-1:0] owner_channel;
+
+  assign take_free = ref_pool_q & idle_now;
+  assign owner_set = handoff_take ? take_free : snap_q;
+  assign go_flat   = go_pend_o;
+
+  always_comb begin
+    owner_channel = '0;
+    for (int c = NumChannels - 1; c >= 0; c--) begin
+      if (owner_set[c]) begin
+        owner_channel = ChannelWidth'(c);
+      end
+    end
+  end
+
+  assign owner_now = !kill_i && (handoff_take ? take_free != '0 :
+      owner_open_q && !(loaded_q && go_flat[owner_channel]));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       csr_open_q <= 1'b0;
@@ -98,6 +123,7 @@ module olt_handoff_sva
       loaded_channel_q <= '0;
       desc_write_q <= 1'b0;
       desc_channel_q <= '0;
+      owner_open_q <= 1'b0;
     end else begin
       csr_open_q <= csr_req_i.valid && !csr_rsp_o.ready;
       ref_pool_q <= ref_pool_d;
@@ -105,6 +131,7 @@ module olt_handoff_sva
         desc_write_q   <= csr_req_i.write && desc_access;
         desc_channel_q <= desc_channel;
       end
+      owner_open_q <= owner_now && !(handoff_rsp_o.done && !handoff_rsp_o.ok);
       if (handoff_take) begin
         handoff_open_q <= 1'b1;
         snap_q <= ref_pool_q & idle_now;
@@ -143,6 +170,31 @@ module olt_handoff_sva
   ho_apb_refused_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       csr_rsp_o.ready && desc_write_q && ref_pool_q[desc_channel_q] |-> csr_rsp_o.err)
+  else $error("assertion %m failed");
+
+  // Exclusive ownership: from the take until its GO is pending, APB writes no descriptor
+  // word and no GO, stop or ARM of the channel that the hand-off owns
+  ho_owned_no_row_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_shadow_write_o && owner_now |-> lane_channel(
+      csr_lane_o, csr_slot_o
+  ) != owner_channel)
+  else $error("assertion %m failed");
+
+  ho_owned_no_ctrl_event_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_o && owner_now |-> event_channel_o != owner_channel)
+  else $error("assertion %m failed");
+
+  ho_owned_refused_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_rsp_o.ready && desc_write_q && owner_now && desc_channel_q == owner_channel |->
+      csr_rsp_o.err)
+  else $error("assertion %m failed");
+
+  ho_load_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handoff_we_o |-> idle_now[handoff_channel_o])
   else $error("assertion %m failed");
 
   // Exclusive ownership: a hand-off loads only a pooled idle channel, the lowest

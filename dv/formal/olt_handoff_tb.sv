@@ -270,7 +270,9 @@ module olt_handoff_tb;
   longint unsigned handoff_killed;
   longint unsigned pooled_refused;
   longint unsigned pool_writes;
+  longint unsigned held_refused;
   logic pooled_write_q;
+  logic held_write_q;
   logic kill_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -280,7 +282,9 @@ module olt_handoff_tb;
       handoff_killed <= 0;
       pooled_refused <= 0;
       pool_writes <= 0;
+      held_refused <= 0;
       pooled_write_q <= 1'b0;
+      held_write_q <= 1'b0;
       kill_seen_q <= 1'b0;
     end else begin
       kill_seen_q <= handoff_req.valid && (kill_seen_q || kill);
@@ -296,10 +300,14 @@ module olt_handoff_tb;
       if (csr_req.valid && !csr_after_ready && csr_req.write && csr_req.addr >= DescBase &&
           csr_req.addr < DescBase + DescStride * ApbAddrWidth'(UsedChannels)) begin
         pooled_write_q <= pool[0][csr_req.addr[10:7]] || pooled_write_q;
+        held_write_q <= held_write_q || (!pool[0][csr_req.addr[10:7]] &&
+            u_dut.handoff_own && handoff_channel == ChannelWidth'(csr_req.addr[10:7]));
       end
       if (csr_rsp.ready) begin
         pooled_refused <= pooled_refused + longint'(pooled_write_q && csr_rsp.err);
+        held_refused   <= held_refused + longint'(held_write_q && csr_rsp.err);
         pooled_write_q <= 1'b0;
+        held_write_q   <= 1'b0;
       end
       if (csr_req.valid && csr_rsp.ready && csr_req.write && csr_req.addr == CtxBase + 20'h10) begin
         pool_writes <= pool_writes + 1;
@@ -328,6 +336,8 @@ module olt_handoff_tb;
              handoff_none, handoff_killed);
     $display("handoff_tb: %0d CH_POOL writes, %0d descriptor writes to pooled channels refused",
              pool_writes, pooled_refused);
+    $display("handoff_tb: %0d writes refused because a hand-off held the unpooled channel",
+             held_refused);
     if (handoff_ok == 0 || handoff_none == 0 || pooled_refused == 0 || pool_writes == 0) begin
       $display("FAIL: the run did not reach every case");
     end else begin

@@ -411,6 +411,8 @@ module olt_ctx
   assign meas_en = frame_i.valid && frame_i.epoch && (slot_i == '0 ? meas_take : meas_take_q);
 
   // Register access
+  logic [ChannelWidth-1:0] handoff_channel_q;
+  logic handoff_own;
   logic events_busy;
   logic [LatencyWidth-1:0] latency_max;
   logic latency_read;
@@ -426,50 +428,51 @@ module olt_ctx
   logic event_arm;
 
   olt_ctx_csr u_csr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .csr_req_i       (csr_req_i),
-      .csr_rsp_o       (csr_rsp_o),
-      .go_i            (go_visible),
-      .arm_i           (arm_set),
-      .pool_i          (pool),
-      .late_i          (late),
-      .refused_i       (refused),
-      .state_i         (state_visible),
-      .events_busy_i   (events_busy),
-      .pool_write_o    (pool_write),
-      .pool_write_en_o (pool_write_en),
-      .late_clear_o    (late_clear),
-      .refused_clear_o (refused_clear),
-      .event_valid_o   (event_valid),
-      .event_channel_o (event_channel),
-      .event_go_o      (event_go),
-      .event_arm_o     (event_arm),
-      .loaded_i        (loaded),
-      .run_min_int_i   (run_min_int),
-      .load_done_i     (start_done),
-      .load_slot_i     (start_slot),
-      .load_refused_i  (start_refused),
-      .load_min_int_i  (start_min_int),
-      .arm_early_o     (arm_early_valid),
-      .early_int_len_o (arm_early_int_len),
-      .latency_max_i   (latency_max),
-      .latency_read_o  (latency_read),
-      .shadow_ready_i  (shadow_ready),
-      .shadow_read_o   (csr_shadow_read),
-      .shadow_write_o  (csr_shadow_write),
-      .shadow_fetch_o  (csr_shadow_fetch),
-      .lane_o          (csr_lane),
-      .slot_o          (csr_slot),
-      .word_o          (csr_word),
-      .grant_i         (csr_grant),
-      .row_done_i      (csr_row_done),
-      .row_i           (csr_row),
-      .arm_fetch_done_o(arm_fetch_done)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .csr_req_i        (csr_req_i),
+      .csr_rsp_o        (csr_rsp_o),
+      .go_i             (go_visible),
+      .arm_i            (arm_set),
+      .pool_i           (pool),
+      .late_i           (late),
+      .refused_i        (refused),
+      .state_i          (state_visible),
+      .events_busy_i    (events_busy),
+      .handoff_own_i    (handoff_own),
+      .handoff_channel_i(handoff_channel_q),
+      .pool_write_o     (pool_write),
+      .pool_write_en_o  (pool_write_en),
+      .late_clear_o     (late_clear),
+      .refused_clear_o  (refused_clear),
+      .event_valid_o    (event_valid),
+      .event_channel_o  (event_channel),
+      .event_go_o       (event_go),
+      .event_arm_o      (event_arm),
+      .loaded_i         (loaded),
+      .run_min_int_i    (run_min_int),
+      .load_done_i      (start_done),
+      .load_slot_i      (start_slot),
+      .load_refused_i   (start_refused),
+      .load_min_int_i   (start_min_int),
+      .arm_early_o      (arm_early_valid),
+      .early_int_len_o  (arm_early_int_len),
+      .latency_max_i    (latency_max),
+      .latency_read_o   (latency_read),
+      .shadow_ready_i   (shadow_ready),
+      .shadow_read_o    (csr_shadow_read),
+      .shadow_write_o   (csr_shadow_write),
+      .shadow_fetch_o   (csr_shadow_fetch),
+      .lane_o           (csr_lane),
+      .slot_o           (csr_slot),
+      .word_o           (csr_word),
+      .grant_i          (csr_grant),
+      .row_done_i       (csr_row_done),
+      .row_i            (csr_row),
+      .arm_fetch_done_o (arm_fetch_done)
   );
 
   // Hand-off
-  logic [ChannelWidth-1:0] handoff_channel_q;
 
   olt_handoff u_handoff (
       .clk_i        (clk_i),
@@ -481,6 +484,7 @@ module olt_ctx
       .req_o        (handoff_req),
       .grant_i      (handoff_grant),
       .we_o         (handoff_we),
+      .own_o        (handoff_own),
       .channel_o    (handoff_channel_q),
       .lane_o       (handoff_lane_q),
       .slot_o       (handoff_slot_q),

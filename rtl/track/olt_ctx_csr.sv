@@ -20,6 +20,10 @@ module olt_ctx_csr
     input olt_ch_state_e [NumLanes-1:0][NumSlots-1:0] state_i,
     input logic                                       events_busy_i,
 
+    // Channel that a hand-off holds until its row write
+    input logic                    handoff_own_i,
+    input logic [ChannelWidth-1:0] handoff_channel_i,
+
     // Flag writes and control events
     output logic [    NumLanes-1:0][NumSlots-1:0] pool_write_o,
     output logic                                  pool_write_en_o,
@@ -146,6 +150,12 @@ module olt_ctx_csr
   assign flat_arm = arm_i;
   assign flat_go = go_i;
 
+  // Writes to a pooled channel or to the one a hand-off holds are refused
+  logic channel_locked;
+
+  assign channel_locked = flat_pool[csr_channel] ||
+      (handoff_own_i && handoff_channel_i == csr_channel);
+
   // Register view of a channel: a start or stop on its way already shows
   olt_ch_state_e visible_state;
 
@@ -226,7 +236,7 @@ module olt_ctx_csr
     end else if (csr_accept && csr_desc && csr_offset == OffsetChCtrl) begin
       csr_done_now = 1'b1;
       if (csr_req_i.write) begin
-        if (flat_pool[csr_channel]) begin
+        if (channel_locked) begin
           csr_err_now = 1'b1;
         end else if (csr_req_i.wdata[1] && !flat_go[csr_channel]) begin
           csr_err_now = 1'b1;
@@ -261,7 +271,7 @@ module olt_ctx_csr
   logic [DescWordWidth-1:0] csr_word;
 
   assign csr_word = csr_word_index[DescWordWidth-1:0];
-  assign desc_write_refused = flat_pool[csr_channel] ||
+  assign desc_write_refused = channel_locked ||
       (csr_word >= DescWordWidth'(UpdateWordBase) && flat_arm[csr_channel]) ||
       (csr_word == DescWordWidth'(WordUpdCtrl) && upd_ctrl_bad) ||
       (csr_word == DescWordWidth'(WordCodeRate) && csr_req_i.wdata > MaxCodeRate);
@@ -362,5 +372,11 @@ module olt_ctx_csr
   `OLT_ASSERT(csr_row_arrived_a, csr_state_q != CsrData || row_done_i, clk_i, rst_ni)
   `OLT_ASSERT(csr_request_held_a, csr_state_q == CsrIdle || csr_req_i.valid, clk_i, rst_ni)
   `OLT_ASSERT_KNOWN(csr_ready_known_a, csr_rsp_o.ready, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(held_row_write_a,
+                    shadow_write_o && handoff_own_i && handoff_channel_i == channel_q, clk_i,
+                    rst_ni)
+  `OLT_ASSERT_NEVER(held_ctrl_event_a,
+                    event_valid_o && handoff_own_i && handoff_channel_i == event_channel_o, clk_i,
+                    rst_ni)
 
 endmodule

@@ -22,6 +22,7 @@ module olt_handoff
     output logic                               req_o,
     input  logic                               grant_i,
     output logic                               we_o,
+    output logic                               own_o,
     output logic            [ChannelWidth-1:0] channel_o,
     output logic            [   LaneWidth-1:0] lane_o,
     output logic            [   SlotWidth-1:0] slot_o,
@@ -59,6 +60,11 @@ module olt_handoff
   assign words_o = words_from_desc(handoff_req_i.desc);
   assign req_o = handoff_state_q == HandoffWrite && handoff_found_q && !kill_i;
   assign we_o = req_o && grant_i;
+
+  // Hold the chosen channel against register writes until the row is written. Its pool
+  // bit covers the take and pick cycles, and the start's control event stalls descriptor
+  // accesses from the row write until GO shows.
+  assign own_o = handoff_state_q == HandoffWrite && handoff_found_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
