@@ -625,80 +625,27 @@ module olt_lane
   `OLT_ASSERT_NEVER(fill_and_rewind_a, p2_q.valid && s2_fill && s2_rewind_q, lane_clk, rst_ni)
 
 `ifndef SYNTHESIS
-  // Every sample of an active channel is correlated exactly once per integration
-  logic [NumSlots-1:0][CountWidth-1:0] model_last_q;
-  logic [NumSlots-1:0][CountWidth-1:0] model_first_q;
-  logic [NumSlots-1:0][CountWidth-1:0] model_samples_q;
-  logic [NumSlots-1:0] model_open_q;
-
-  always_ff @(posedge lane_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      model_open_q <= '0;
-    end else if (kill_i) begin
-      model_open_q <= '0;
-    end else begin
-      if (p2_q.valid && p2_q.act) begin
-        if (p2_q.activate || !model_open_q[stage_slot[2]]) begin
-          model_first_q[stage_slot[2]]   <= frame_line_i[2].count;
-          model_samples_q[stage_slot[2]] <= CountWidth'(1);
-        end else begin
-          model_samples_q[stage_slot[2]] <= model_samples_q[stage_slot[2]] + CountWidth'(1);
-        end
-        model_last_q[stage_slot[2]] <= frame_line_i[2].count;
-        model_open_q[stage_slot[2]] <= 1'b1;
-      end
-      if (p5_q.valid && s5_last_q) begin
-        model_open_q[stage_slot[5]] <= 1'b0;
-      end
-      if (p2_q.valid && !p2_q.act) begin
-        model_open_q[stage_slot[2]] <= 1'b0;
-      end
-    end
-  end
-
-  logic open_continue;
-  logic [CountWidth-1:0] integration_length;
-
-  assign open_continue = p2_q.valid && p2_q.act && model_open_q[stage_slot[2]] && !p2_q.activate;
-  assign integration_length = frame_line_i[5].count - model_first_q[stage_slot[5]] + 1;
-
-  `OLT_ASSERT(sample_once_a,
-              !open_continue || frame_line_i[2].count == model_last_q[stage_slot[2]] + 1, lane_clk,
-              rst_ni)
-  `OLT_ASSERT(integration_samples_a,
-              !(p5_q.valid && s5_last_q) || model_samples_q[stage_slot[5]] == integration_length,
-              lane_clk, rst_ni)
-
-  // NCO phases move only by the rate of the advance, and never at a commit. The stage
-  // registers do not carry the old phases, so the check keeps its own copies.
-  logic [6:2][PhaseWidth-1:0] model_phase_q;
-  logic [6:2][FracWidth-1:0] model_frac_q;
-  logic [6:2][RateWidth-1:0] model_carr_step_q;
-  logic [6:2][RateWidth-1:0] model_code_step_q;
-  logic advance_check;
-  logic [PhaseWidth-1:0] phase_expected;
-  logic [FracWidth-1:0] frac_expected;
-
-  always_ff @(posedge lane_clk) begin
-    model_phase_q[2] <= ctx_dyn.carr_phase;
-    model_frac_q[2] <= ctx_dyn.frac;
-    model_carr_step_q[2] <= p1.carr_rate;
-    model_code_step_q[2] <= p1.code_rate;
-    for (int unsigned k = 3; k <= 6; k++) begin
-      model_phase_q[k] <= model_phase_q[k-1];
-      model_frac_q[k] <= model_frac_q[k-1];
-      model_carr_step_q[k] <= model_carr_step_q[k-1];
-      model_code_step_q[k] <= model_code_step_q[k-1];
-    end
-  end
-
-  assign advance_check  = p6_q.valid && p6_q.run && !p6_q.load;
-  assign phase_expected = model_phase_q[6] + (p6_q.act ? model_carr_step_q[6] : '0);
-  assign frac_expected  = model_frac_q[6] + (p6_q.act ? model_code_step_q[6] : '0);
-
-  `OLT_ASSERT(carrier_continuous_a, !advance_check || s6_phase_q == phase_expected, lane_clk,
-              rst_ni)
-  `OLT_ASSERT(code_continuous_a, !advance_check || s6_frac == frac_expected, lane_clk, rst_ni)
+  olt_lane_check u_check (
+      .clk_i         (lane_clk),
+      .rst_ni        (rst_ni),
+      .kill_i        (kill_i),
+      .s1_phase_i    (ctx_dyn.carr_phase),
+      .s1_frac_i     (ctx_dyn.frac),
+      .s1_carr_rate_i(p1.carr_rate),
+      .s1_code_rate_i(p1.code_rate),
+      .s2_valid_i    (p2_q.valid),
+      .s2_act_i      (p2_q.act),
+      .s2_activate_i (p2_q.activate),
+      .s2_slot_i     (stage_slot[2]),
+      .s2_count_i    (frame_line_i[2].count),
+      .s5_dump_i     (p5_q.valid && s5_last_q),
+      .s5_slot_i     (stage_slot[5]),
+      .s5_count_i    (frame_line_i[5].count),
+      .s6_check_i    (p6_q.valid && p6_q.run && !p6_q.load),
+      .s6_act_i      (p6_q.act),
+      .s6_phase_i    (s6_phase_q),
+      .s6_frac_i     (s6_frac)
+  );
 `endif
 
 endmodule
