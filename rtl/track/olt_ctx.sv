@@ -571,6 +571,7 @@ module olt_ctx
   `OLT_ASSERT_NEVER(update_spacing_a, update_valid_i && update_recent_q != '0, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(two_config_writes_a, arm_fetch_done && fetch_done != '0, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(dump_overflow_a, dump_overflow, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(load_after_kill_a, kill_count_q != '0 && start_done != '0, clk_i, rst_ni)
   `OLT_ASSERT(lanes_lockstep_a, dump_valid == '0 || dump_slot[0] == dump_slot[NumLanes-1], clk_i,
               rst_ni)
   `OLT_ASSERT_KNOWN(dump_valid_known_a, dump_valid_o, clk_i, rst_ni)
