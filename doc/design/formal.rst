@@ -592,12 +592,12 @@ The task times are those of the ``formal_proofs`` printout. The hand-off
 rows give the times of ``make formal_handoff`` after the register port was
 made to refuse writes to the channel that a hand-off holds. It passed all 23
 hand-off properties and its bench, and took 1 minute 39 seconds on six
-cores. The full run before that change passed all 89 properties of
-``formal_proofs`` (93 with the four added hand-off assertions), and the
-hand-off bench of ``formal_unit_sva`` took about 16 seconds to build and
-run. That full ``make formal`` passed and took 11 minutes 39 seconds on six
-cores of the loaded machine, with two proof tasks and two build jobs at a
-time. Tasks of one ``.sby`` file run two at a
+cores. A full ``make formal`` after that change passed all 93 properties of
+``formal_proofs`` and the 9 checks of ``formal_unit_sva``, and took 18
+minutes 26 seconds on six cores of the loaded machine, with two proof tasks
+and two build jobs at a time (hand-off ``prove`` 71 s, ``cover`` 23 s). The
+full run before the change passed all 89 properties and took 11 minutes 39
+seconds. Tasks of one ``.sby`` file run two at a
 time. A full ``make formal`` took 11 minutes 44
 seconds on two cores of a machine that other jobs kept loaded (load average
 about 7 to 11 on 8 cores), most of it in the AXI write-manager and replica
