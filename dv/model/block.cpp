@@ -21,6 +21,7 @@ void Block::reset() {
   loop_.reset();
   shadow_ = {};
   running_ = {};
+  refusing_until_ = {};
   for (auto& q : control_) q.clear();
   merge_frames_.clear();
   for (auto& m : merge_to_dump_) m.clear();
@@ -78,6 +79,7 @@ Block::GoResult Block::go(int c, uint64_t cycle) {
 
   // Decide the late and short starts at the take; the register view follows at the load, within kStartLoadCycles
   bool short_start = short_integration(desc.update.int_len, desc.start.code_len);
+  refusing_until_[c] = read_stage_cycle(c, frame) + kCyclesPerFrame;
   if (desc.start.start_at_count && start < frame + kStartLeadMin) {
     late[c] = true;
     refused[c] = refused[c] || short_start;
@@ -91,6 +93,7 @@ Block::GoResult Block::go(int c, uint64_t cycle) {
     refused[c] = true;
     return GoResult::kRefused;
   }
+  refusing_until_[c] = 0;
   control_[c].emplace(frame, Control{0, desc, start});
   running_[c] = true;
   take_frame_[c] = frame;
@@ -114,8 +117,12 @@ bool Block::stop(int c, uint64_t cycle) {
 // The load is at a read stage after the take and within 200 cycles of it, so an ARM that first
 // reaches the frame after the take or earlier is checked at the load. A later one may be checked
 // either way up to the load bound; the model checks it at its write, and tests keep out of that window.
+//
+// A start refused at its load leaves the channel waiting until then, so an ARM that completes before
+// the earliest load is accepted and discarded with the start. Tests keep out of the cycles between
+// the earliest load and the load bound, where the channel may already read idle.
 bool Block::arm(int c, uint64_t cycle) {
-  if (!running_.at(c)) return false;
+  if (!running_.at(c)) return cycle < refusing_until_.at(c);
   uint64_t frame = control_frame(c, cycle);
   if (short_integration(shadow_[c].update.int_len, loaded_len_[c])) {
     if (frame > take_frame_[c] + 1) {
@@ -220,8 +227,9 @@ bool Block::apb_write(uint64_t cycle, uint32_t addr, uint32_t data) {
     bool go_bit = data & 1;
     bool arm_bit = data & 2;
     if (!running_[c]) {
-      if (arm_bit) return false;
-      if (go_bit) go(c, cycle);
+      bool refusing = cycle < refusing_until_[c];
+      if (arm_bit) return go_bit ? arm(c, cycle) : refusing;
+      if (go_bit && !refusing) go(c, cycle);
       return true;
     }
     if (!go_bit) {

@@ -1044,6 +1044,7 @@ class Block {
   std::array<Descriptor, kNumChannels> shadow_{};
   std::array<bool, kNumChannels> running_{};
   std::array<uint64_t, kNumChannels> take_frame_{};
+  std::array<uint64_t, kNumChannels> refusing_until_{};  // earliest load of a start refused there
   std::array<int, kNumChannels> loaded_len_{};
   std::array<std::multimap<uint64_t, Control>, kNumChannels> control_{};
   std::map<std::pair<int, uint64_t>, uint64_t> merge_frames_;

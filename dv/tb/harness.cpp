@@ -243,7 +243,10 @@ void Harness::arm_recorded(int c, uint64_t done) {
 
 void Harness::stop(int c) {
   apb.write(regmap::desc(c, regmap::kChCtrl), 0);
-  uint64_t done = apb.result().done_cycle;
+  stop_recorded(c, apb.result().done_cycle);
+}
+
+void Harness::stop_recorded(int c, uint64_t done) {
   uint64_t frame = first_frame_at_or_after(done + kCtrlLatency, c % kNumSlots);
   control_[c].emplace(frame, Control{Control::kStop, shadow[c], 0});
 }

@@ -120,6 +120,7 @@ class Harness {
   uint64_t last_go_frame = 0;
   void arm(int c, const olt_model::UpdateGroup& update);
   void stop(int c);
+  void stop_recorded(int c, uint64_t done);
   olt_model::Descriptor shadow[olt_model::kNumChannels];
 
   // Running

@@ -1,6 +1,8 @@
 // Short-integration refusals
 
+#include <algorithm>
 #include <cstdio>
+#include <memory>
 
 #include "regmap.h"
 #include "tests.h"
@@ -61,6 +63,92 @@ void check_refused(Harness& harness, int c, uint64_t take, bool late) {
   harness.log.info("channel %d refused: status 0x%x read %llu cycles after the take", c, status,
                    (unsigned long long)(harness.apb.result().done_cycle - take));
 }
+
+// Register-level model beside the design. Every write to the channels under test goes through it,
+// and its answer is the expected PSLVERR.
+class RegisterCheck {
+ public:
+  explicit RegisterCheck(Harness& harness) : harness_(harness), model_(new olt_model::Block) {
+    model_->set_frame0_cycle(harness.frame0_cycle());
+  }
+  olt_model::Block& model() { return *model_; }
+
+  // Write and compare PSLVERR with the model, unless the specification leaves it free
+  ApbResult write(uint32_t addr, uint32_t data, const char* what, bool free_outcome = false) {
+    ApbResult result = harness_.apb.transfer(true, addr, data);
+    bool accepted = model_->apb_write(result.done_cycle, addr, data);
+    if (free_outcome) {
+      harness_.log.info("%s: PSLVERR %d (either is allowed)", what, int(result.slverr));
+    } else if (result.slverr == accepted) {
+      harness_.log.error("%s: PSLVERR %d, model %d", what, int(result.slverr), int(!accepted));
+    }
+    return result;
+  }
+
+  void words(int c, const Descriptor& desc, uint32_t first, uint32_t last) {
+    std::array<uint32_t, 32> values = desc.words();
+    for (uint32_t offset = first; offset <= last; offset += 4) {
+      if (offset == 0x3C) continue;
+      char what[64];
+      std::snprintf(what, sizeof what, "channel %d descriptor word 0x%02x", c, offset);
+      write(regmap::desc(c, offset), values[offset / 4], what);
+    }
+  }
+  void descriptor(int c, const Descriptor& desc) {
+    words(c, desc, 0x04, 0x64);
+    harness_.shadow[c] = desc;
+  }
+  void start_group(int c, const olt_model::StartGroup& start) {
+    Descriptor desc = harness_.shadow[c];
+    desc.start = start;
+    words(c, desc, 0x04, 0x38);
+    harness_.shadow[c] = desc;
+  }
+  void update_group(int c, const UpdateGroup& update) {
+    Descriptor desc = harness_.shadow[c];
+    desc.update = update;
+    words(c, desc, 0x40, 0x64);
+    harness_.shadow[c] = desc;
+  }
+
+  // GO; the harness model runs the start when `runs` is set. Returns the read stage of the take.
+  uint64_t go(int c, bool runs) {
+    char what[48];
+    std::snprintf(what, sizeof what, "channel %d GO", c);
+    ApbResult result = write(regmap::desc(c, kChCtrl), kGo, what);
+    uint64_t take = harness_.read_stage(harness_.first_frame_at_or_after(result.done_cycle + olt_model::kCtrlLatency, c % 12),
+                                        c % 12);
+    if (runs && !harness_.go_recorded(c, result.done_cycle)) harness_.log.error("channel %d: model start refused", c);
+    return take;
+  }
+
+  // ARM; the harness model commits it when the design took it
+  ApbResult arm(int c, const char* what, bool free_outcome = false) {
+    ApbResult result = write(regmap::desc(c, kChCtrl), kGo | kArm, what, free_outcome);
+    return result;
+  }
+
+  void stop(int c) {
+    char what[48];
+    std::snprintf(what, sizeof what, "channel %d stop", c);
+    ApbResult result = write(regmap::desc(c, kChCtrl), 0, what);
+    harness_.stop_recorded(c, result.done_cycle);
+  }
+
+  // CH_LATE and CH_REFUSED bits of channel c against the model
+  void check_status(int c) {
+    char what[64];
+    uint32_t bit = 1u << (c % 32);
+    std::snprintf(what, sizeof what, "channel %d CH_LATE against the model", c);
+    expect_eq(harness_, harness_.apb.read(kChLate + 4 * uint32_t(c / 32)) & bit, model_->late[c] ? bit : 0, what);
+    std::snprintf(what, sizeof what, "channel %d CH_REFUSED against the model", c);
+    expect_eq(harness_, harness_.apb.read(kChRefused + 4 * uint32_t(c / 32)) & bit, model_->refused[c] ? bit : 0, what);
+  }
+
+ private:
+  Harness& harness_;
+  std::unique_ptr<olt_model::Block> model_;
+};
 
 uint64_t count_dumps(Harness& harness, int c, int int_len) {
   uint64_t number = 0;
@@ -293,6 +381,306 @@ void test_short_arm(Harness& harness, const RunOptions& options) {
   expect_eq(harness, harness.matched_dumps[17].size(), 0, "dumps of channel 17");
 }
 
+
+// Channel state field and control bits as CH_CTRL reads them
+uint32_t channel_control(Harness& harness, int c) { return harness.apb.read(regmap::desc(c, kChCtrl)) & 0x33; }
+
+// Integration lengths of a channel's matched dumps, as a count per INT_LEN
+std::map<int, uint64_t> int_lengths(Harness& harness, int c) {
+  std::map<int, uint64_t> lengths;
+  for (const DumpRecord& record : harness.matched_dumps[c]) lengths[record.int_len]++;
+  return lengths;
+}
+
+void require_lengths(Harness& harness, int c, const std::map<int, uint64_t>& minimum) {
+  std::map<int, uint64_t> seen = int_lengths(harness, c);
+  for (auto [int_len, count] : seen) {
+    std::printf("channel %d: %llu dumps of INT_LEN %d matched\n", c, (unsigned long long)count, int_len);
+    if (!minimum.count(int_len)) harness.log.error("channel %d: %llu dumps of INT_LEN %d", c, (unsigned long long)count, int_len);
+  }
+  for (auto [int_len, count] : minimum) {
+    if (seen[int_len] < count) {
+      harness.log.error("channel %d: %llu dumps of INT_LEN %d matched, expected at least %llu", c,
+                        (unsigned long long)seen[int_len], int_len, (unsigned long long)count);
+    }
+  }
+}
+
+// ARM of a running channel checked against its running L after CODE_LEN was rewritten for the next start
+void test_arm_running_len(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  harness.enable_time_base();
+  RegisterCheck regs(harness);
+  int sat = add_ca(harness, 14, -900.0, 45.0, rng);
+  const int first = 5;
+  const int second = 18;
+
+  // Channel 5 runs L 2 x INT_LEN 10 and channel 18 runs L 4 x INT_LEN 5
+  uint64_t start = harness.current_frame() + 600 + rng() % 50;
+  regs.descriptor(first, short_descriptor(harness, sat, start, 2, 10));
+  regs.descriptor(second, short_descriptor(harness, sat, start + 37, 4, 5));
+  harness.log.info("channel %d: L 2, INT_LEN 10; channel %d: L 4, INT_LEN 5", first, second);
+  regs.go(first, true);
+  regs.go(second, true);
+  harness.run_frames(600 + 1700);
+  expect_eq(harness, channel_control(harness, first), 0x21, "channel 5 CH_CTRL while running");
+  expect_eq(harness, channel_control(harness, second), 0x21, "channel 18 CH_CTRL while running");
+
+  // Rewrite both start groups for the next start: L 1 on channel 5 and L 5 on channel 18
+  regs.start_group(first, short_descriptor(harness, sat, 0, 1, 10).start);
+  regs.start_group(second, short_descriptor(harness, sat, 0, 5, 5).start);
+  expect_eq(harness, harness.apb.read(regmap::desc(first, 0x08)) & 0x3FFF, 1, "channel 5 CODE_LEN read back");
+  expect_eq(harness, harness.apb.read(regmap::desc(second, 0x08)) & 0x3FFF, 5, "channel 18 CODE_LEN read back");
+
+  // INT_LEN 12 on the running L 2 spans 24 chips and is taken, although 12 x 1 would be short
+  UpdateGroup update = harness.shadow[first].update;
+  update.int_len = 12;
+  regs.update_group(first, update);
+  harness.log.info("channel %d: ARM to INT_LEN 12 with CODE_LEN 1 written", first);
+  ApbResult taken = regs.arm(first, "channel 5 ARM to INT_LEN 12 on the running L 2");
+  if (!taken.slverr) harness.arm_recorded(first, taken.done_cycle);
+  expect_eq(harness, channel_control(harness, first), 0x23, "channel 5 CH_CTRL just after its ARM");
+
+  // INT_LEN 4 on the running L 4 spans 16 chips and is refused, although 4 x 5 would be 20
+  update = harness.shadow[second].update;
+  update.int_len = 4;
+  regs.update_group(second, update);
+  harness.log.info("channel %d: ARM to INT_LEN 4 with CODE_LEN 5 written", second);
+  ApbResult refused = regs.arm(second, "channel 18 ARM to INT_LEN 4 on the running L 4");
+  if (!refused.slverr) harness.arm_recorded(second, refused.done_cycle);
+  expect_eq(harness, channel_control(harness, second), 0x21, "channel 18 CH_CTRL just after its ARM");
+  regs.check_status(first);
+  regs.check_status(second);
+  expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqRefused, 0, "IRQ_STATUS.REFUSED after the two ARMs");
+
+  // The commit clears ARM; then both channels are stopped and started on their new start groups
+  harness.run_frames(3000);
+  expect_eq(harness, channel_control(harness, first), 0x21, "channel 5 CH_CTRL after the commit");
+  regs.stop(first);
+  regs.stop(second);
+  harness.run_cycles(40);
+  uint64_t restart = harness.current_frame() + 600;
+  for (int c : {first, second}) {
+    Descriptor desc = harness.shadow[c];
+    desc.start.start_count = restart + (c == second ? 29 : 0);
+    regs.start_group(c, desc.start);
+  }
+
+  // Channel 5 loads L 1 with the committed INT_LEN 12 and is refused; channel 18 loads L 5 x 4
+  harness.log.info("restart: channel %d L 1 x INT_LEN 12, channel %d L 5 x INT_LEN 4", first, second);
+  uint64_t take = regs.go(first, false);
+  check_refused(harness, first, take, false);
+  harness.apb.write(kIrqStatus, kIrqRefused);
+  regs.go(second, true);
+  harness.run_frames(600 + 3600);
+  harness.settle_and_check();
+  regs.check_status(first);
+  regs.check_status(second);
+  expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqRefused, 0, "IRQ_STATUS.REFUSED after channel 18's restart");
+
+  // Integration lengths of the matched dumps
+  require_lengths(harness, first, {{10, 2}, {12, 2}});
+  require_lengths(harness, second, {{5, 4}, {4, 3}});
+  uint64_t last_ten = 0;
+  uint64_t first_twelve = ~0ull;
+  for (const DumpRecord& record : harness.matched_dumps[first]) {
+    if (record.int_len == 10) last_ten = std::max<uint64_t>(last_ten, record.count);
+    if (record.int_len == 12) first_twelve = std::min<uint64_t>(first_twelve, record.count);
+  }
+  expect_true(harness, last_ten < first_twelve, "channel 5 dumps of INT_LEN 10 after those of 12");
+}
+
+// Late starts refused at their load while an ARM is pending, alone and together with a short start
+void test_late_arm(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  harness.enable_time_base();
+  RegisterCheck regs(harness);
+  int sat = add_ca(harness, 27, 1100.0, 45.0, rng);
+
+  struct Case {
+    int channel;
+    int code_len;
+    int int_len;
+    bool short_start;
+  };
+  const Case cases[] = {{7, 2, 12, false}, {30, 1, 10, true}};
+  for (const Case& item : cases) {
+    int c = item.channel;
+    harness.run_cycles(rng() % 12);
+
+    // START_COUNT below S0 with an ARM written right after GO, before the earliest load
+    Descriptor late = short_descriptor(harness, sat, harness.current_frame() + 20 + rng() % 80, item.code_len, item.int_len);
+    regs.descriptor(c, late);
+    harness.log.info("channel %d: L %d x INT_LEN %d, START_COUNT below S0, ARM after GO", c, item.code_len, item.int_len);
+    uint64_t take = regs.go(c, false);
+    ApbResult arm = regs.arm(c, "ARM of a late start before its load", item.short_start);
+    if (arm.done_cycle + olt_model::kCtrlLatency >= take + 12) harness.log.error("ARM not placed before the earliest load");
+    ApbResult state = harness.apb.transfer(false, regmap::desc(c, kChCtrl), 0);
+    harness.log.info("channel %d: ARM done %lld cycles after the take, CH_CTRL 0x%02x read %lld cycles after it", c,
+                     (long long)arm.done_cycle - (long long)take, state.rdata, (long long)state.done_cycle - (long long)take);
+    if (state.done_cycle < take + 12) {
+      expect_eq(harness, state.rdata & 0x33, arm.slverr ? 0x11u : 0x13u, "CH_CTRL between the ARM and the earliest load");
+    }
+
+    // Refused at the load: idle, ARM clear, CH_LATE and LATE_START set, and CH_REFUSED with REFUSED if short
+    while (harness.env.cycle() < take + olt_model::kStartLoadCycles) harness.env.tick();
+    expect_eq(harness, channel_control(harness, c), 0, "CH_CTRL after the late start");
+    expect_eq(harness, harness.apb.read(kChActive + 4 * uint32_t(c / 32)) >> (c % 32) & 1, 0, "CH_ACTIVE after the late start");
+    regs.check_status(c);
+    uint32_t status = harness.apb.read(kIrqStatus);
+    expect_eq(harness, status & kIrqLateStart, kIrqLateStart, "IRQ_STATUS.LATE_START");
+    expect_eq(harness, status & kIrqRefused, item.short_start ? kIrqRefused : 0, "IRQ_STATUS.REFUSED");
+    harness.apb.write(kIrqStatus, kIrqLateStart | kIrqRefused);
+
+    // The next start runs the descriptor: a valid L, another INT_LEN, and no commit of the discarded group
+    Descriptor next = short_descriptor(harness, sat, harness.current_frame() + 600 + rng() % 100, 2, 11);
+    regs.descriptor(c, next);
+    harness.log.info("channel %d: started again with L 2 x INT_LEN 11", c);
+    regs.go(c, true);
+  }
+  harness.run_frames(700 + 4500);
+  harness.settle_and_check();
+  for (const Case& item : cases) {
+    regs.check_status(item.channel);
+    require_lengths(harness, item.channel, {{11, 3}});
+  }
+  expect_eq(harness, harness.apb.read(kIrqStatus) & (kIrqLateStart | kIrqRefused), 0, "LATE_START and REFUSED after the restarts");
+}
+
+// Tracking soft reset swept over the load of a refused start. A load whose read stage is at or before
+// W - 6 completes with its status bits, interrupt and START_COUNT write-back; a later one is dropped
+// and leaves no trace. The threshold check assumes that every repeat of one start on an otherwise idle
+// block loads at the same read stage after its take.
+void test_reset_refused_load(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  harness.enable_time_base();
+  int sat = add_ca(harness, 5, 200.0, 45.0, rng);
+  const int c = 6 + int(options.seed % 6);
+  const uint32_t bit = channel_bit(c);
+  const uint64_t marker = 0x0ABC'0123'4567ull;
+  const uint64_t late_count = 5;
+  const int first_offset = -6;
+  const int last_offset = 214;
+
+  struct Kind {
+    const char* name;
+    int code_len;
+    bool late;
+    bool short_start;
+  };
+  const Kind kinds[] = {{"late", 2, true, false}, {"short", 1, false, true}, {"late and short", 1, true, true}};
+  harness.drain_paused = true;
+  ApbResult calibration = harness.apb.transfer(true, kIrqEnable, kIrqAll);
+  uint64_t access = calibration.done_cycle - calibration.setup_cycle;
+
+  for (const Kind& kind : kinds) {
+    Descriptor desc = short_descriptor(harness, sat, kind.late ? late_count : marker, kind.code_len, 10);
+    desc.start.start_at_count = kind.late;
+    harness.write_descriptor(c, desc);
+    harness.log.info("channel %d, %s start: soft reset from %d to %d cycles after the take", c, kind.name, first_offset,
+                     last_offset);
+    std::map<int, bool> completed;
+    int partial = 0;
+    for (int offset = first_offset; offset <= last_offset; offset++) {
+      harness.apb.write(vector_word(kChLate, c), bit);
+      harness.apb.write(vector_word(kChRefused, c), bit);
+      harness.apb.write(kIrqStatus, kIrqLateStart | kIrqRefused);
+      if (!kind.late) {
+        harness.apb.write(regmap::desc(c, 0x34), uint32_t(marker));
+        harness.apb.write(regmap::desc(c, 0x38), uint32_t(marker >> 32));
+      }
+      harness.run_cycles(rng() % 12);
+
+      // GO, then the soft reset's write completing `offset` cycles after the take
+      ApbResult go = harness.apb.transfer(true, regmap::desc(c, kChCtrl), kGo);
+      uint64_t take_frame = harness.first_frame_at_or_after(go.done_cycle + olt_model::kCtrlLatency, c % 12);
+      uint64_t take = harness.read_stage(take_frame, c % 12);
+      int64_t target = int64_t(take) + offset;
+      if (target < int64_t(harness.env.cycle() + access + 1)) {
+        harness.run_cycles(olt_model::kStartLoadCycles + 20);
+        continue;
+      }
+      while (int64_t(harness.env.cycle()) < target - int64_t(access)) harness.env.run(1);
+      harness.apb.start(true, kSoftReset, kSrstTrack);
+      while (harness.apb.busy()) harness.env.tick();
+      uint64_t reset_cycle = harness.apb.result().done_cycle;
+      if (int64_t(reset_cycle) != target) {
+        harness.log.error("soft reset completed in cycle %llu, wanted %lld", (unsigned long long)reset_cycle,
+                          (long long)target);
+        continue;
+      }
+
+      // Everything reads back from the end of the reset, and nothing changes after the load bound
+      harness.apb.max_access_cycles = 100000;
+      uint32_t ctrl = harness.apb.read(regmap::desc(c, kChCtrl)) & 0x33;
+      harness.apb.max_access_cycles = 66;
+      auto status = [&]() {
+        std::array<uint64_t, 4> values;
+        values[0] = harness.apb.read(vector_word(kChLate, c)) & bit;
+        values[1] = harness.apb.read(vector_word(kChRefused, c)) & bit;
+        values[2] = harness.apb.read(kIrqStatus) & (kIrqLateStart | kIrqRefused);
+        values[3] = harness.apb.read(regmap::desc(c, 0x34)) | uint64_t(harness.apb.read(regmap::desc(c, 0x38))) << 32;
+        return values;
+      };
+      std::array<uint64_t, 4> after = status();
+      uint32_t active = harness.apb.read(vector_word(kChActive, c)) & bit;
+      while (harness.env.cycle() < take + olt_model::kStartLoadCycles + 24) harness.env.run(1);
+      std::array<uint64_t, 4> later = status();
+
+      // The rule's two outcomes
+      std::array<uint64_t, 4> done_values = {kind.late ? bit : 0, kind.short_start ? bit : 0,
+                                              (kind.late ? kIrqLateStart : 0) | (kind.short_start ? kIrqRefused : 0),
+                                              kind.late ? late_count : take_frame + olt_model::kStartLeadMin};
+      std::array<uint64_t, 4> dropped_values = {0, 0, 0, kind.late ? late_count : marker};
+      bool is_done = after == done_values;
+      bool is_dropped = after == dropped_values;
+      if (ctrl != 0 || active != 0) {
+        harness.log.error("%s, offset %d: CH_CTRL 0x%02x, CH_ACTIVE bit %u after the reset", kind.name, offset, ctrl,
+                          active ? 1 : 0);
+      }
+      if (!is_done && !is_dropped) {
+        if (partial++ < 8) {
+          harness.log.error("%s, offset %d: partial outcome CH_LATE %llu CH_REFUSED %llu IRQ 0x%llx START_COUNT 0x%llx; "
+                            "completed load 0x%llx 0x%llx, dropped load START_COUNT 0x%llx",
+                            kind.name, offset, (unsigned long long)(after[0] != 0), (unsigned long long)(after[1] != 0),
+                            (unsigned long long)after[2], (unsigned long long)after[3],
+                            (unsigned long long)done_values[2], (unsigned long long)done_values[3],
+                            (unsigned long long)dropped_values[3]);
+        }
+        continue;
+      }
+      if (later != after) harness.log.error("%s, offset %d: status changed after the end of the reset", kind.name, offset);
+      completed[offset] = is_done;
+
+      // The load is a read stage of the channel after the take and within 200 cycles of it
+      if (is_done && offset < 12 + 6) harness.log.error("%s, offset %d: load completed before any load could be read", kind.name, offset);
+      if (!is_done && offset >= 192 + 6) harness.log.error("%s, offset %d: load dropped past the load bound", kind.name, offset);
+    }
+
+    // One cut, 6 cycles after a read stage of the channel
+    int cut = -1;
+    int inversions = 0;
+    for (auto [offset, done] : completed) {
+      if (done && cut < 0) cut = offset;
+      if (!done && cut >= 0) inversions++;
+    }
+    std::printf("%s start: %zu placements, first completed load at offset %d, %d dropped after it\n", kind.name,
+                completed.size(), cut, inversions);
+    if (completed.size() < 200) harness.log.error("%s: only %zu placements decided", kind.name, completed.size());
+    if (cut < 0) harness.log.error("%s: no completed load", kind.name);
+    if (inversions) harness.log.error("%s: %d dropped loads after the first completed one", kind.name, inversions);
+    if (cut >= 0 && (cut - 6) % 12 != 0) {
+      harness.log.error("%s: the cut at offset %d is not 6 cycles after a read stage of the channel", kind.name, cut);
+    }
+  }
+  harness.drain_paused = false;
+  harness.settle_and_check();
+  expect_eq(harness, harness.dump_matches, 0, "dump records");
+}
+
 }  // namespace
 
 void register_refusal_tests(std::vector<TestCase>& tests) {
@@ -301,4 +689,10 @@ void register_refusal_tests(std::vector<TestCase>& tests) {
   tests.push_back({"top_short_boundary", 1500000, test_short_boundary, "20-chip integrations start and track, bit-exact against the model"});
   tests.push_back({"top_short_arm", 1500000, test_short_arm,
                    "short ARM refused on a loaded channel, and checked at the load on a pending one"});
+  tests.push_back({"top_arm_running_len", 400000, test_arm_running_len,
+                   "ARM checked against the running L after CODE_LEN was rewritten for the next start"});
+  tests.push_back({"top_late_arm", 300000, test_late_arm,
+                   "late starts refused with an ARM pending, alone and also short, then started on the descriptor"});
+  tests.push_back({"reset_soft_track_load", 600000, test_reset_refused_load,
+                   "tracking soft reset swept over the load of late, short, and late and short starts"});
 }
