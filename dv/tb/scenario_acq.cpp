@@ -207,6 +207,12 @@ void AcqBench::start(const AcqSearch& search, uint64_t done_at) {
                     search.config.handoff);
 }
 
+uint64_t AcqBench::capture_end_frame() const {
+  std::vector<AcqCapture> captures = acq_take_captures(search_.config, outputs_, command_frame_);
+  if (int(captures.size()) != acq_run_captures(search_.config)) return 0;
+  return captures.back().last;
+}
+
 AcqOutcome AcqBench::wait(uint64_t max_cycles) {
   AcqOutcome outcome;
   uint64_t begin = harness_.env.cycle();

@@ -56,6 +56,9 @@ class AcqBench {
   // Grid of the kept run computed again by NumPy FFT correlation, against the result registers
   void numpy_check(const AcqOutcome& outcome, const std::vector<uint8_t>& chips);
 
+  // Frame that closed the last sample of the first run's captures, by the model; 0 while they are incomplete
+  uint64_t capture_end_frame() const;
+
   uint64_t start_frame() const { return start_frame_; }
   uint64_t command_frame() const { return command_frame_; }
   uint32_t bin_step_word(const AcqSearch& search) const;

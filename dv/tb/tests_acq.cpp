@@ -447,9 +447,244 @@ void test_multi_dwell(Harness& harness, const RunOptions& options) {
   require_dumps(harness, 11, 2);
 }
 
+
+// One APB write of the race loop and its outcome
+struct RaceWrite {
+  uint32_t offset;
+  ApbResult result;
+};
+
+// Descriptor the hand-off would write for a made-up peak, used as the channel's own descriptor
+Descriptor decoy_descriptor(Harness& harness, const AcqSearch& search, uint32_t p, int32_t u, uint64_t start) {
+  HandoffInput in;
+  in.search.band = search.config.band;
+  in.search.code_memory = search.config.code_memory;
+  in.search.boc = search.config.boc;
+  in.search.mem_slot = search.config.mem_slot;
+  in.search.code_len = search.config.code_len;
+  in.search.lfsr = search.config.lfsr;
+  in.disc_four_quadrant = search.disc_four_quadrant;
+  in.p = p;
+  in.u = u;
+  in.compute_count = start - kHandoffLead;
+  in.capture_count = in.compute_count - 3000;
+  in.capture_frac = 0x1357'9BDFu * (p + 1);
+  in.code_rate = harness.apb.read(0x544);
+  in.code_step = harness.apb.read(0x548);
+  in.carr_rate = harness.apb.read(0x53C);
+  in.carr_step = harness.apb.read(0x540);
+  in.update = search.update;
+  return handoff_descriptor(in);
+}
+
+// Hand-off to pooled channel k while APB clears k's pool bit and writes GO and descriptor words to k back to
+// back. The writes start at a sweep of offsets from the cycle in which STATUS.HO_DONE first reads 1, which
+// is measured once, from the frame that closes the search's capture.
+void test_handoff_apb_race(Harness& harness, const RunOptions& options) {
+  int sat = add_short_code(harness, 41, 600.0, 58.0, 123.4);
+  bring_up(harness);
+  harness.load_memory_code(3, harness.generator.primary_code(sat));
+  AcqSearch search = short_search(3);
+  search.config.handoff = true;
+  search.config.coh_len = 1;
+  search.config.ncoh = 1;
+  search.update.int_len = 1;
+  search.update.code_ms = 1;
+  search.update.loop.fli_thresh = 12000;
+  AcqBench bench(harness, search);
+  bench.write_capture_config();
+  harness.enable_time_base();
+  bench.write_search(search);
+
+  // Descriptor words that every hand-off of this search writes with the same value; an APB write of
+  // one of them changes no start, so a start's consequences show only the GO writes
+  Descriptor one = decoy_descriptor(harness, search, 17, -1, 100000);
+  Descriptor two = decoy_descriptor(harness, search, 900, 1, 200000);
+  std::vector<uint32_t> fixed_words;
+  for (uint32_t offset = 0x04; offset <= 0x64; offset += 4) {
+    if (offset != 0x3C && one.words()[offset / 4] == two.words()[offset / 4]) fixed_words.push_back(offset);
+  }
+  harness.log.info("%zu descriptor words are the same in every hand-off of this search", fixed_words.size());
+  if (fixed_words.size() < 8) harness.log.error("too few fixed descriptor words");
+
+  // Offsets of the CH_POOL write from the predicted first HO_DONE read; the first run measures it
+  const int offsets[] = {0, -20, -9, -8};
+  const int runs = int(sizeof offsets / sizeof offsets[0]);
+  const int k = 40;
+  const uint32_t bit = 1u << (k - 32);
+  const uint64_t window = 150;
+  int64_t ho_delay = -1;
+  int starts = 0;
+  int refused_runs = 0;
+  int won_runs = 0;
+  int failed_runs = 0;
+  uint64_t previous_start = 0;
+  size_t previous_dumps = 0;
+
+  // Two dumps of the previous run's start against the model, then stop the channel
+  auto finish_previous = [&]() {
+    run_until_frame(harness, previous_start + 4500);
+    harness.settle_and_check();
+    if (harness.matched_dumps[k].size() < previous_dumps + 2) {
+      harness.log.error("channel %d: %zu dump records matched for the start at %llu, expected at least 2", k,
+                        harness.matched_dumps[k].size() - previous_dumps, (unsigned long long)previous_start);
+    }
+    previous_dumps = harness.matched_dumps[k].size();
+    harness.stop(k);
+    harness.run_cycles(200);
+  };
+
+  for (int run = 0; run < runs; run++) {
+    // CMD.START at one phase of the capture line
+    uint64_t period = bench.next_period_start(harness.current_frame() + 300);
+    uint64_t done_at = bench.raw_valid_cycle(period) - 3;
+    uint64_t own_start = period + 44000;
+    Descriptor own = decoy_descriptor(harness, search, 300 + 40 * run, run % 3 - 1, own_start);
+    if (run == 0) {
+      harness.write_descriptor(k, own);
+      harness.apb.write(kChPool + 4, bit);
+    }
+    bench.start(search, done_at);
+
+    // The previous start runs to its second dump during the capture; then the channel gets its own
+    // descriptor, which starts about 3,000 frames after the race, so an APB start is told apart by its dumps
+    if (run > 0) {
+      finish_previous();
+      harness.write_descriptor(k, own);
+      harness.apb.write(kChPool + 4, bit);
+    }
+
+    // Wait for the end of the capture, from which the hand-off's timing is fixed
+    uint64_t capture_end = 0;
+    while (capture_end == 0 && harness.env.cycle() < done_at + 1000000) {
+      harness.run_frames(100);
+      capture_end = bench.capture_end_frame();
+    }
+    uint64_t capture_cycle = harness.frame0_cycle() + 12 * capture_end;
+    if (capture_end == 0 || harness.env.cycle() > capture_cycle + 4000) {
+      harness.log.error("run %d: capture end not found in time", run);
+      return;
+    }
+
+    std::vector<RaceWrite> writes;
+    uint64_t predicted = 0;
+    if (run == 0) {
+      // Poll STATUS back to back for the first read of HO_DONE
+      uint64_t before = 0;
+      while (true) {
+        ApbResult read = harness.apb.transfer(false, kAcqStatus, 0);
+        if (read.rdata & kStatusHoDone) {
+          ho_delay = int64_t(read.done_cycle - capture_cycle);
+          harness.log.info("HO_DONE first read %lld cycles after the capture's last frame, not yet %lld cycles after",
+                           (long long)ho_delay, (long long)(before - capture_cycle));
+          break;
+        }
+        before = read.done_cycle;
+        if (!(read.rdata & kStatusBusy) || read.done_cycle > capture_cycle + 200000) {
+          harness.log.error("calibration search ended without HO_DONE, STATUS 0x%04x", read.rdata);
+          return;
+        }
+      }
+    } else {
+      // Clear the pool bit, then GO and fixed descriptor words alternately, back to back
+      predicted = capture_cycle + uint64_t(ho_delay);
+      uint64_t clear_at = predicted + offsets[run];
+      while (harness.env.cycle() + 300 < clear_at) harness.env.run(1);
+      while (harness.env.cycle() + 2 < clear_at) harness.env.tick();
+      writes.push_back({kChPool + 4, harness.apb.transfer(true, kChPool + 4, 0)});
+      for (size_t n = 0; harness.env.cycle() < predicted + window; n++) {
+        uint32_t offset = n % 2 == 0 ? 0u : fixed_words[(n / 2) % fixed_words.size()];
+        uint32_t value = offset == 0 ? kGo : own.words()[offset / 4];
+        writes.push_back({offset, harness.apb.transfer(true, regmap::desc(k, offset), value)});
+      }
+      if (writes[0].result.slverr) harness.log.error("run %d: CH_POOL write refused", run);
+    }
+
+    AcqOutcome outcome = bench.wait(1500000);
+    if (!outcome.done) return;
+    bool ok = outcome.status & kStatusHoOk;
+    int channel = int((outcome.status >> 8) & 0x7F);
+    harness.log.info("run %d, channel %d, CH_POOL write done %lld cycles from the predicted HO_DONE read: STATUS 0x%04x",
+                     run, k, run == 0 ? 0ll : (long long)writes[0].result.done_cycle - (long long)predicted,
+                     outcome.status);
+
+    // Refused writes run from the first loop write to the last refused one; the rest are taken
+    int first_refused = -1;
+    int last_refused = -1;
+    int first_go = -1;
+    for (int n = 1; n < int(writes.size()); n++) {
+      if (writes[n].result.slverr) {
+        if (first_refused < 0) first_refused = n;
+        last_refused = n;
+      } else if (writes[n].offset == 0 && first_go < 0) {
+        first_go = n;
+      }
+    }
+    if (writes.size() > 1) {
+      auto relative = [&](int n) { return n < 0 ? 0ll : (long long)writes[n].result.done_cycle - (long long)predicted; };
+      harness.log.info("run %d: %zu writes to channel %d, %s from %lld to %lld cycles, first GO taken at %lld", run,
+                       writes.size() - 1, k, first_refused < 0 ? "none refused" : "refused", relative(first_refused),
+                       relative(last_refused), relative(first_go));
+    }
+    for (int n = 0; n < int(writes.size()) && n < 6; n++) {
+      harness.log.info("run %d: write %d word 0x%03x done %lld, %d access cycles, PSLVERR %d", run, n, writes[n].offset,
+                       (long long)writes[n].result.done_cycle - (long long)predicted, writes[n].result.access_cycles,
+                       int(writes[n].result.slverr));
+    }
+    for (int n = 1; n <= last_refused; n++) {
+      if (!writes[n].result.slverr) {
+        harness.log.error("run %d: write to channel %d word 0x%02x taken %lld cycles from the predicted HO_DONE read, "
+                          "before a refused write",
+                          run, k, writes[n].offset, (long long)writes[n].result.done_cycle - (long long)predicted);
+        break;
+      }
+    }
+
+    // Hand-off wins: its start is the only one. Hand-off fails: the first GO starts the channel's own descriptor.
+    bench.check(outcome);
+    if (ok) {
+      expect_eq(harness, channel, k, "HO_CHANNEL");
+      if (outcome.channel == k) {
+        starts++;
+        previous_start = outcome.descriptor.start.start_count;
+      }
+      if (writes.size() > 1 && last_refused >= 0) refused_runs++;
+      if (writes.size() > 1 && writes[0].result.done_cycle < predicted) won_runs++;
+    } else {
+      failed_runs++;
+      if (run == 0) harness.log.error("calibration hand-off failed");
+      expect_true(harness, harness.apb.read(kIrqStatus) & kIrqHandoffFail, "HANDOFF_FAIL not set by a failed hand-off");
+      harness.apb.write(kIrqStatus, kIrqHandoffFail);
+      if (last_refused >= 0) harness.log.error("run %d: writes refused although the hand-off failed", run);
+      if (first_go < 0) {
+        harness.log.error("run %d: no GO taken", run);
+      } else {
+        harness.log.info("run %d: hand-off failed, channel %d started by its GO", run, k);
+        harness.shadow[k] = own;
+        if (harness.go_recorded(k, writes[first_go].result.done_cycle)) starts++;
+        previous_start = own_start;
+      }
+    }
+    expect_eq(harness, harness.apb.read(kChPool + 4), 0, "CH_POOL word 1 after the run");
+    expect_eq(harness, harness.apb.read(regmap::desc(k, kChCtrl)) & 0x33, 0x11, "CH_CTRL waiting after the run");
+    harness.apb.write(kIrqStatus, kIrqAcqDone);
+  }
+  finish_previous();
+
+  // A write may also wait out the hand-off and complete after its GO, so refusals are counted but not required
+  std::printf("%d races: hand-off won %d times with the pool write done before HO_DONE read 1, with writes refused in "
+              "%d of them, and failed %d times; %d starts, %llu dump records matched\n",
+              runs - 1, won_runs, refused_runs, failed_runs, starts, (unsigned long long)harness.dump_matches);
+  expect_eq(harness, starts, runs, "starts of the raced channel");
+  expect_true(harness, won_runs > 0, "no race placed the pool write between the hand-off's take and HO_DONE");
+  expect_true(harness, failed_runs > 0, "no race placed the pool write before the hand-off took the free channels");
+}
+
 }  // namespace
 
 void register_acq_tests(std::vector<TestCase>& tests) {
+  tests.push_back({"acq_handoff_apb_race", 2600000, test_handoff_apb_race,
+                   "CH_POOL cleared and GO and descriptor writes to the chosen channel around the hand-off"});
   tests.push_back({"acq_handoff_wrap", 3000000, test_handoff_wrap,
                    "hand-off whose code phase wraps between snapshot and start, first dumps against the model"});
   tests.push_back({"acq_handoff_spacing", 5000000, test_handoff_spacing, "hand-off at spacings 1, 20 and 40"});

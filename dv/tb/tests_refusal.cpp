@@ -416,11 +416,11 @@ void test_arm_running_len(Harness& harness, const RunOptions& options) {
   const int first = 5;
   const int second = 18;
 
-  // Channel 5 runs L 2 x INT_LEN 10 and channel 18 runs L 4 x INT_LEN 5
+  // Channel 5 runs L 2 x INT_LEN 12 and channel 18 runs L 4 x INT_LEN 5
   uint64_t start = harness.current_frame() + 600 + rng() % 50;
-  regs.descriptor(first, short_descriptor(harness, sat, start, 2, 10));
+  regs.descriptor(first, short_descriptor(harness, sat, start, 2, 12));
   regs.descriptor(second, short_descriptor(harness, sat, start + 37, 4, 5));
-  harness.log.info("channel %d: L 2, INT_LEN 10; channel %d: L 4, INT_LEN 5", first, second);
+  harness.log.info("channel %d: L 2, INT_LEN 12; channel %d: L 4, INT_LEN 5", first, second);
   regs.go(first, true);
   regs.go(second, true);
   harness.run_frames(600 + 1700);
@@ -433,16 +433,16 @@ void test_arm_running_len(Harness& harness, const RunOptions& options) {
   expect_eq(harness, harness.apb.read(regmap::desc(first, 0x08)) & 0x3FFF, 1, "channel 5 CODE_LEN read back");
   expect_eq(harness, harness.apb.read(regmap::desc(second, 0x08)) & 0x3FFF, 5, "channel 18 CODE_LEN read back");
 
-  // INT_LEN 12 on the running L 2 spans 24 chips and is taken, although 12 x 1 would be short
+  // INT_LEN 10 on the running L 2 spans exactly 20 chips and is taken, although 10 x 1 would be short
   UpdateGroup update = harness.shadow[first].update;
-  update.int_len = 12;
+  update.int_len = 10;
   regs.update_group(first, update);
-  harness.log.info("channel %d: ARM to INT_LEN 12 with CODE_LEN 1 written", first);
-  ApbResult taken = regs.arm(first, "channel 5 ARM to INT_LEN 12 on the running L 2");
+  harness.log.info("channel %d: ARM to INT_LEN 10 with CODE_LEN 1 written", first);
+  ApbResult taken = regs.arm(first, "channel 5 ARM to INT_LEN 10 on the running L 2");
   if (!taken.slverr) harness.arm_recorded(first, taken.done_cycle);
   expect_eq(harness, channel_control(harness, first), 0x23, "channel 5 CH_CTRL just after its ARM");
 
-  // INT_LEN 4 on the running L 4 spans 16 chips and is refused, although 4 x 5 would be 20
+  // INT_LEN 4 on the running L 4 spans 16 chips and is refused, although 4 x 5 would be exactly 20
   update = harness.shadow[second].update;
   update.int_len = 4;
   regs.update_group(second, update);
@@ -467,8 +467,8 @@ void test_arm_running_len(Harness& harness, const RunOptions& options) {
     regs.start_group(c, desc.start);
   }
 
-  // Channel 5 loads L 1 with the committed INT_LEN 12 and is refused; channel 18 loads L 5 x 4
-  harness.log.info("restart: channel %d L 1 x INT_LEN 12, channel %d L 5 x INT_LEN 4", first, second);
+  // Channel 5 loads L 1 with the committed INT_LEN 10 and is refused; channel 18 loads L 5 x 4
+  harness.log.info("restart: channel %d L 1 x INT_LEN 10, channel %d L 5 x INT_LEN 4", first, second);
   uint64_t take = regs.go(first, false);
   check_refused(harness, first, take, false);
   harness.apb.write(kIrqStatus, kIrqRefused);
@@ -480,15 +480,15 @@ void test_arm_running_len(Harness& harness, const RunOptions& options) {
   expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqRefused, 0, "IRQ_STATUS.REFUSED after channel 18's restart");
 
   // Integration lengths of the matched dumps
-  require_lengths(harness, first, {{10, 2}, {12, 2}});
+  require_lengths(harness, first, {{12, 2}, {10, 2}});
   require_lengths(harness, second, {{5, 4}, {4, 3}});
-  uint64_t last_ten = 0;
-  uint64_t first_twelve = ~0ull;
+  uint64_t last_twelve = 0;
+  uint64_t first_ten = ~0ull;
   for (const DumpRecord& record : harness.matched_dumps[first]) {
-    if (record.int_len == 10) last_ten = std::max<uint64_t>(last_ten, record.count);
-    if (record.int_len == 12) first_twelve = std::min<uint64_t>(first_twelve, record.count);
+    if (record.int_len == 12) last_twelve = std::max<uint64_t>(last_twelve, record.count);
+    if (record.int_len == 10) first_ten = std::min<uint64_t>(first_ten, record.count);
   }
-  expect_true(harness, last_ten < first_twelve, "channel 5 dumps of INT_LEN 10 after those of 12");
+  expect_true(harness, last_twelve < first_ten, "channel 5 dumps of INT_LEN 12 after those of 10");
 }
 
 // Late starts refused at their load while an ARM is pending, alone and together with a short start
