@@ -252,10 +252,17 @@ void ModelBench::process_slot(uint64_t cycle) {
       Control control = control_[c].front();
       control_[c].pop_front();
       Descriptor desc = Descriptor::from_words(desc_[c]);
-      if (control.kind == 0) {
-        uint64_t start = desc.start.start_at_count ? desc.start.start_count : count + kStartLeadMin;
-        bool late = desc.start.start_at_count && start < count + kStartLeadMin;
+      if (control.kind == 0 || control.kind == 3) {
+        uint64_t take = control.kind == 3 ? control.take_count : count;
+        uint64_t start = desc.start.start_at_count ? desc.start.start_count : take + kStartLeadMin;
+        bool late = desc.start.start_at_count && start < take + kStartLeadMin;
         bool short_start = short_integration(desc.update.int_len, desc.start.code_len);
+
+        // A refused start stays waiting until its load at the channel's next read stage
+        if ((late || short_start) && control.kind == 0) {
+          control_[c].push_front({cycle + kCyclesPerFrame, 3, count});
+          break;
+        }
         if (late) {
           ch_late_[c / 32] |= 1u << (c % 32);
           irq_status_ |= regmap::kIrqLateStart;
@@ -292,7 +299,8 @@ void ModelBench::process_slot(uint64_t cycle) {
 
     Channel::Result result = channel.step(count, frame.samples[channel.band()], epoch);
     if (result.merged) probe_queue_.push_back({c, count});
-    if (result.commit || (channel.state() == ChannelState::kIdle)) ch_ctrl_[c] &= ~2u;
+    bool refusing = !control_[c].empty() && control_[c].front().kind == 3;
+    if (result.commit || (channel.state() == ChannelState::kIdle && !refusing)) ch_ctrl_[c] &= ~2u;
     if (result.dumped) {
       // One dump taken every 8 cycles, each answered 100 cycles later
       last_take_ = std::max(cycle + 12, last_take_ + 8);

@@ -24,7 +24,8 @@ class ModelBench : public Bench {
   };
   struct Control {
     uint64_t cycle;
-    int kind;  // 0 go, 1 stop, 2 arm
+    int kind;  // 0 go, 1 stop, 2 arm, 3 refusal at the load
+    uint64_t take_count = 0;
   };
   struct Burst {
     bool meas = false;
