@@ -400,8 +400,8 @@ in the same way before its RTL.
      - medium
      - The load records the smallest ``INT_LEN`` of the running ``L`` for
        each channel, and the ``ARM`` check never reads ``CODE_LEN``.
-     - No test rewrites ``CODE_LEN`` before an ``ARM`` (listed in
-       ``doc/known_issues.rst``)
+     - ``top_arm_running_len`` (``CODE_LEN`` rewritten before an accepted
+       and a refused ``ARM``)
    * - 32
      - A refused start with ``ARM`` pending leaves ``ARM`` set on an idle
        channel, which blocks update-group writes and commits stale fields
@@ -409,8 +409,8 @@ in the same way before its RTL.
      - medium
      - Every refused start, late or short, clears ``ARM`` and discards the
        armed update group.
-     - ``top_short_refused`` (short); a late start with ``ARM`` pending has
-       no test (listed)
+     - ``top_short_refused`` (short), ``top_late_arm`` (late, and late and
+       short)
    * - 33
      - ``INT_LEN`` at its reset value of 0 makes ``INT_LEN x L`` zero, so a
        channel whose ``UPD_CTRL`` was never written would be refused,
@@ -422,8 +422,12 @@ in the same way before its RTL.
      - A tracking soft reset that lands on a refused load: the status bits
        and the ``START_COUNT`` write-back of that load have no stated cut.
      - low
-     - None yet. The cut follows the lane's stage 6 and is not specified.
-     - None (listed in ``doc/known_issues.rst``)
+     - A load whose read stage is at or before ``W - 6`` completes with its
+       status bits, interrupt bits and ``START_COUNT`` write-back, and a
+       later one is dropped whole. The write-backs are no longer cleared by
+       the reset.
+     - ``reset_soft_track_load`` (every placement from the take - 6 to the
+       take + 214)
    * - 35
      - Two-way normalization stated for "every CORDIC pair" would also
        change the C/N0 ratio pair, whose rule shifts right only.
@@ -436,3 +440,13 @@ in the same way before its RTL.
      - low
      - The specification states ``FD`` for a code of ``CODE_MS`` ms.
      - ``top_int_change`` on 0.1 ms codes (listed)
+   * - 37
+     - APB clears the pool bit of the channel that a hand-off has just
+       chosen and writes ``GO`` to it before the hand-off's row write. The
+       channel starts with the APB descriptor and is started again by the
+       hand-off.
+     - medium
+     - The hand-off holds the channel from its take until its ``GO``, and
+       every descriptor and ``CH_CTRL`` write to it is refused in that time.
+     - ``make formal_handoff`` (``ho_owned_*``, cover
+       ``ho_race_refused_c``), ``acq_handoff_apb_race``

@@ -173,24 +173,11 @@ Tests not run, failing or weak
        such a search, the count starts again at zero, and the next capture
        waits until the count passes the old value. The specification does
        not say what a search does across a restart.
-   * - Lane file length
-     - ``olt_lane.sv`` has 618 lines that are neither blank nor comment,
-       just over the 600-line guide.
-   * - Short-integration cases without a test
-     - No test rewrites ``CODE_LEN`` for the next start before an ``ARM``
-       of a running channel, to show that the check uses the running
-       ``L``, and no test refuses a late start with an ``ARM`` pending.
-       Both rules are stated in the specification and built.
-   * - Soft reset on a refused load
-     - The specification gives no cycle cut for a tracking soft reset that
-       meets a refused load, so whether that load's ``CH_LATE`` or
-       ``CH_REFUSED`` bit and ``START_COUNT`` write-back survive the reset is
-       not stated or tested.
-   * - Hand-off meeting an APB start
-     - The specification says that a hand-off wins over a ``CH_POOL`` write
-       that clears the chosen channel's bit, but not what happens when APB
-       then writes ``GO`` to that channel before the hand-off's row write.
-       The proof's cover ``ho_race_started_c`` reaches it: the hand-off
-       loads the channel with the APB start already pending and sets
-       ``GO`` again. Which descriptor the start uses, and whether a second
-       start follows, is not specified or tested.
+   * - Hand-off hold at the ports
+     - ``acq_handoff_apb_race`` sweeps back-to-back APB writes to the chosen
+       channel over the cycles around the hand-off, but never sees one
+       refused, because an access that meets the hand-off waits for its
+       ``GO`` instead. The refusal is shown only by the hand-off proof's
+       cover ``ho_race_refused_c`` (``make formal_handoff``). The hold also
+       relies on the register port starting an access no sooner than three
+       cycles after a ``CH_POOL`` write, as ``olt_regs`` does.

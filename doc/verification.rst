@@ -356,6 +356,14 @@ the model, so a pass includes that comparison.
        lane 0
      - CI
      - Pass, seed 1 (about 810,000 cycles)
+   * - ``acq_handoff_apb_race``
+     - A hand-off to pooled channel 40 while APB clears its pool bit and
+       writes ``GO`` and descriptor words to it back to back, at offsets
+       from -20 to -8 cycles of ``HO_DONE``: one start only, with the
+       hand-off's or the APB descriptor as the pool bit decided, first dumps
+       against the model
+     - CI
+     - Pass, seed 1 (about 2.13 million cycles)
    * - ``top_meas_latency``
      - Measurement record in memory within 4,800 cycles of an epoch that
        follows a dump of all 96 channels (``make meas_target``)
@@ -396,6 +404,20 @@ the model, so a pass includes that comparison.
        with L 19 and ``INT_LEN`` 2
      - CI
      - Pass, seed 1 (89,341 cycles). Passes on ``olt_sim_model``, seed 1.
+   * - ``top_arm_running_len``
+     - ``CODE_LEN`` rewritten for the next start on two running channels,
+       then an ``ARM`` that the running ``L`` accepts and the new one would
+       refuse, and one the other way round, with ``PSLVERR``, ``ARM``,
+       ``CH_REFUSED``, the dumps and a restart on the new ``CODE_LEN``
+       against the model
+     - CI
+     - Pass, seeds 1 and 2 (about 123,000 cycles)
+   * - ``top_late_arm``
+     - A late start with ``ARM`` written before its load, and one late and
+       short: status and interrupt bits, ``ARM`` cleared and the armed
+       group discarded on a later start
+     - CI
+     - Pass, seeds 1 and 2 (about 72,000 cycles)
    * - ``top_short_boundary``
      - Integrations of exactly 20 chips (L 20 with ``INT_LEN`` 1, L 1 with
        20, L 2 with 10, L 4 with 5) and of 21 chips (L 7 with 3) start and
@@ -536,6 +558,14 @@ the model, so a pass includes that comparison.
        ``W - 5`` produce records and the later ones do not
      - CI
      - Pass, seeds 1 and 2 (boundary after slot 5 and after slot 10)
+   * - ``reset_soft_track_load``
+     - Tracking soft reset swept over every cycle from the take - 6 to the
+       take + 214 of a late, a short and a late and short start: the load
+       completes with status, interrupt and ``START_COUNT`` write-back when
+       its read stage is at or before ``W - 6``, and is dropped whole
+       otherwise
+     - CI
+     - Pass, seeds 1 and 2
    * - ``reset_soft_ring``
      - Dump ring soft reset with bursts in flight, ring register access
        right after it, later records match

@@ -46,6 +46,9 @@ and the latency monitor (``olt_merge_monitor``).
        commit
    * - ``olt_lane_out.sv``
      - Dump record, measurement entry, merge and latency outputs
+   * - ``olt_lane_check.sv``
+     - Simulation checks of a lane: every sample correlated once per
+       integration, NCO phases continuous
    * - ``olt_code.sv``
      - Code NCO, tap phases, chip history, LFSR and memory-code generator,
        code word buffers and fetch, tap offset multiplier
@@ -62,7 +65,8 @@ and the latency monitor (``olt_merge_monitor``).
    * - ``olt_meas_latch.sv``
      - Per-lane entry stores, header, drop decision
    * - ``olt_handoff.sv``
-     - Choice of the pooled channel and its descriptor write
+     - Choice of the pooled channel, its descriptor write and the hold on
+       that channel until the write
    * - ``olt_merge_monitor.sv``
      - ``LATENCY_MAX`` and the ``merge_probe`` queue
    * - ``olt_bank_ram.sv``
