@@ -59,13 +59,22 @@ the event:
        are exactly the frames whose ``raw_valid`` cycle is the completion
        cycle or later.
    * - Last sample of a capture written
-     - Frames whose count is at least the closing frame's count plus
-       4,096. The closing count travels with each output sample, and the
-       comparison uses the low 32 bits of the counts as a wrapped
-       difference.
+     - The frame 4,096 frames after the closing frame, and every frame
+       after it. The buffer numbers the frames that reach the resampler
+       with a 13-bit index of its own, and the closing frame's index
+       travels with each output sample. The gap ends on the frame whose
+       index equals the closing index plus 4,096, which cannot be missed
+       because the index steps by one per frame and the capture's end is
+       seen at most a few frames after the closing frame (an assertion
+       checks fewer than 16).
    * - Quarter-chip step requested
      - Frames after the one whose advance takes the step, so the first
        capture of a BOC search's second run opens on the stepped line.
+
+The index does not follow the time base count, so a restart of the time
+base, which begins the count again at zero, neither holds nor shortens the
+gap. A frame count would instead have waited until the new count passed
+the old one.
 
 Because the first capture of a run may start 14 cycles after the command,
 the sequencer arms the buffer in the cycle after the configuration check,
@@ -86,6 +95,19 @@ and for the refinement pass an LFSR step of up to 10,239 chips and the
 every allowed setting fits the 4,096-frame gap. At one frame per cycle, as
 in most unit testbench cases, it does not, and a later capture then starts
 with the first eligible sample after its request.
+
+Time base restart
+~~~~~~~~~~~~~~~~~
+
+The buffer flags a restart when it takes a frame of count 0 while the
+sequencer is busy and after it has taken another frame of the same search.
+The flag and the frame mark are cleared by the start pulse. The flag is
+registered on the same edge as the live count that the hand-off reads as
+``C``, so the hand-off never sees a count of the new run without the flag.
+``olt_peak`` starts the hand-off unit only when the flag is clear, and
+otherwise acknowledges the hand-off command at once, so the sequencer ends
+the search as it does without ``HO_EN``. The zero test of the 64-bit count
+is a reduction of the frame register's output in front of one flop.
 
 Sequencer and replay
 ~~~~~~~~~~~~~~~~~~~~
@@ -369,6 +391,20 @@ runs at the top-level rate of 12 cycles per frame.
      - C/A, 5 bins, 1 ms x 2, one frame every 12 cycles: peaks, floor,
        capture, detection and hand-off against the model, signal found
      - ``make acq_test``
+   * - ``dwell_restart``
+     - C/A, 3 bins, 3 ms x 4, with the frames stopped for 50,000 cycles
+       after the eighth capture and the count restarted at zero: the ninth
+       capture where the specification's gap puts it, grid, peaks, floor and
+       refinement against the model, ``RESTART`` set, no hand-off and no
+       failure event, done within the bound below, signal found
+     - ``make acq_test``
+   * - ``busy_writes``
+     - 511-chip LFSR code, 5 bins, 1 ms x 2: a write to every configuration
+       register right after the start and two during the hand-off are
+       refused, the registers read back unchanged, the search and hand-off
+       match the model of the first configuration, and a write after done
+       is taken
+     - ``make acq_test``
    * - Search time
      - Full C/A search (41 bins, 1 ms x 10): cycles, grid against the
        model, clock of the cells stopped during the capture and after done
@@ -377,6 +413,17 @@ runs at the top-level rate of 12 cycles per frame.
      - 20 seeded C/A searches at 40 dB-Hz, phase within half a chip and
        frequency within 250 Hz in at least 19
      - ``make acq_trials``
+
+The harness can stop the frames after a given capture of the search and
+send them again with the count restarted at zero, on the same sample
+stream, as the time base does when it is disabled and enabled. The
+``dwell_restart`` case maps the counts after the restart back to sample
+indices for the model. Its time bound is the pause, plus ``SEARCH_CYCLES``,
+plus 4,096 cycles of set-up, plus for each capture the 4,096-frame gap, one
+code period and the capture itself at
+``ceil(2^32 / RESAMPLE_RATE)`` frames per output sample and 64 cycles of
+pipeline. Without the frame index of the gap, the ninth capture would wait
+for the new count to pass the old one, about 3.2 million frames.
 
 The resampler runs on every frame, also before the rates are written, so
 ``frame_12`` starts its search 256 frames after the register writes. The

@@ -65,7 +65,9 @@ tell which samples a search used:
   sample of the capture before it. The gap covers the replay of one
   capture, so the spacing of the captures does not depend on how long the
   replay takes. For a 1 ms code the next capture therefore starts one code
-  period after the previous one ends.
+  period after the previous one ends. The frames of the gap are counted as
+  they reach the engine, not by their sample counts, so a restart of the
+  time base never lengthens it (see `Time base restart during a search`_).
 * The first capture of the second run of a BOC search starts with the first
   output sample of index 0 that opens after the quarter-chip step, which
   follows the end of the first run (see `BOC searches`_).
@@ -241,6 +243,46 @@ no pooled channel is idle, ``HO_OK`` is 0, ``IRQ_STATUS.HANDOFF_FAIL`` is
 set and the search result stays in the registers. ``D`` must stay below
 2\ :sup:`32` frames, which holds for any search shorter than 107 s.
 
+Time base restart during a search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The capture path works on the frames that reach it. While the time base is
+stopped, no frames arrive, so the pre-wipe NCO, the resampler, an open
+capture and the gap before the next capture all wait, and a search that
+needs a capture waits with them. When the time base is started again, its
+sample count begins at zero, but the capture path goes on where it stopped:
+the open output sample keeps summing and the resampled time line does not
+jump. A search therefore runs to its end across a restart. Its captures,
+grid, peaks, floor and refinement are those of a search in which the frames
+of the new run had followed those of the old run without a break, and a
+capture that spans the stop joins samples from both runs.
+
+The sample counts do not carry over. ``C0`` is the count of the capture's
+first frame in the run in which that frame arrived, and ``S = C + 4,096``
+belongs to the run in which the hand-off begins, so ``D = S - C0`` means
+nothing when a restart lies between the two. The engine therefore detects a
+restart and leaves out the hand-off. A restart is detected when a frame of
+count 0 reaches the engine while ``BUSY`` is set, after another frame has
+reached it while ``BUSY`` was set. A frame reaches the engine 12 cycles
+after its ``raw_valid`` cycle. A search started while the time base is
+stopped is not affected when the time base starts. After a detected
+restart:
+
+* ``STATUS.RESTART`` is set until the next accepted ``CMD.START``.
+* The search finishes as usual (grid, refinement, ``DETECT``, ``DONE`` and
+  ``IRQ_STATUS.ACQ_DONE``), and every result register holds what the rules
+  above give.
+* No hand-off is made, even with ``HO_EN`` and ``DETECT``. ``HO_DONE`` and
+  ``HO_OK`` stay 0, no channel is loaded and
+  ``IRQ_STATUS.HANDOFF_FAIL`` is not set.
+
+``CAPTURE_COUNT`` and ``CAPTURE_FRAC`` can still start a channel when you
+know that the capture they name began after the restart (the count is then
+in the running time base). Otherwise start a new search. A restart that
+comes after the hand-off has begun (after frame ``C``) does not stop it, so
+``HO_DONE`` and ``RESTART`` can both be set. The channel's ``START_COUNT``
+is then a count of the old run, and you must load that channel again.
+
 Commands, errors and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -260,8 +302,14 @@ start clears ``DONE``, ``ERROR``, ``REFUSED``, ``DETECT`` and the hand-off
 bits. At the end of a search ``BUSY`` clears, ``DONE`` is set and
 ``IRQ_STATUS.ACQ_DONE`` is set, after the hand-off when there is one.
 
-Writes to any register other than ``CMD`` while ``BUSY`` is set are
-refused with ``PSLVERR``. The acquisition soft reset abandons the search,
+A write to any register other than ``ACQ_CMD`` is refused with ``PSLVERR``
+when ``BUSY`` is set in its first access cycle, and it changes no register.
+``BUSY`` is set at the latest in the cycle after the ``CMD.START`` transfer
+completes, so the next transfer always sees it. It clears in the cycle in
+which ``DONE`` or ``REFUSED`` is set, or by the soft reset below. A search and its hand-off
+therefore use exactly the configuration that the registers held when
+``CMD.START`` completed. A write of ``ACQ_CMD`` with ``START`` clear is
+accepted and has no effect. The acquisition soft reset abandons the search,
 waits for an outstanding code SRAM read and a hand-off already presented
 to the channels, and returns the engine to idle. It clears ``BUSY`` and
 leaves the configuration and result registers as they were.
@@ -372,7 +420,7 @@ Registers are RW and reset to zero unless stated.
      - RO
      - bit 0 ``BUSY``; 1 ``DONE``; 2 ``ERROR``; 3 ``REFUSED``; 4
        ``DETECT``; 5 ``HO_DONE``; 6 ``HO_OK``; 7 ``RUN``; bits 14:8
-       ``HO_CHANNEL``
+       ``HO_CHANNEL``; 15 ``RESTART``
    * - 0x574
      - ``NOISE_FLOOR``
      - RO

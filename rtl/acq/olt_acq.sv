@@ -77,6 +77,7 @@ module olt_acq
       .busy_i      (busy),
       .done_i      (done),
       .refused_i   (refused),
+      .restart_i   (restart),
       .cycles_i    (cycles),
       .result_i    (result),
       .ho_done_i   (ho_done),
@@ -92,6 +93,7 @@ module olt_acq
   logic cap_done;
   logic [CountWidth-1:0] cap_count;
   logic [FracWidth-1:0] cap_frac;
+  logic restart;
   logic rd_en;
   logic [SnapAddrWidth-1:0] rd_addr;
   logic [31:0] rd_data;
@@ -103,6 +105,7 @@ module olt_acq
       .frame_i        (frame_i),
       .slot_i         (slot_i),
       .live_count_o   (live_count),
+      .search_i       (busy),
       .band_i         (cfg.band),
       .prewipe_rate_i (cfg.prewipe_rate),
       .resample_rate_i(cfg.resample_rate),
@@ -116,6 +119,7 @@ module olt_acq
       .cap_done_o     (cap_done),
       .cap_count_o    (cap_count),
       .cap_frac_o     (cap_frac),
+      .restart_o      (restart),
       .rd_en_i        (rd_en),
       .rd_addr_i      (rd_addr),
       .rd_data_o      (rd_data)
@@ -244,6 +248,7 @@ module olt_acq
       .win_freq_o   (win_freq),
       .result_o     (result),
       .live_count_i (live_count),
+      .restart_i    (restart),
       .handoff_req_o(handoff_req_o),
       .handoff_rsp_i(handoff_rsp_i),
       .ho_done_o    (ho_done),

@@ -17,6 +17,7 @@ module olt_acq_csr
     input  logic                               busy_i,
     input  logic                               done_i,
     input  logic                               refused_i,
+    input  logic                               restart_i,
     input  logic            [            31:0] cycles_i,
     input  olt_acq_result_t                    result_i,
     input  logic                               ho_done_i,
@@ -123,6 +124,7 @@ olt_acq_cfg_t cfg_q;
         read_value[6] = ho_ok_q;
         read_value[7] = result_i.run;
         read_value[14:8] = ho_channel_q;
+        read_value[15] = restart_i;
       end
       RegNoiseFloor: begin
         writable   = 1'b0;

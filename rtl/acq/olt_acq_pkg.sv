@@ -61,7 +61,11 @@ package olt_acq_pkg;
   localparam int unsigned CommandHold = 13;
   localparam int unsigned CommandHoldWidth = 4;
   localparam int unsigned CaptureGap = 4096;
-  localparam int unsigned GapCountWidth = 32;
+
+  // The gap is counted on a frame index of the buffer's own, which wraps at twice the gap, so
+  // that a restart of the time base cannot hold it
+  localparam int unsigned GapCountWidth = 13;
+  localparam int unsigned GapCloseLimit = 16;
   localparam int unsigned ReplicaFifoDepth = 4;
 
   // Register offsets within the acquisition range

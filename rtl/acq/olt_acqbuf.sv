@@ -14,6 +14,7 @@ module olt_acqbuf
     output logic       [CountWidth-1:0] live_count_o,
 
     // Configuration
+    input logic                         search_i,
     input logic                         band_i,
     input logic signed [ RateWidth-1:0] prewipe_rate_i,
     input logic        [ RateWidth-1:0] resample_rate_i,
@@ -29,6 +30,7 @@ module olt_acqbuf
     output logic                      cap_done_o,
     output logic [    CountWidth-1:0] cap_count_o,
     output logic [     FracWidth-1:0] cap_frac_o,
+    output logic                      restart_o,
 
     // Replay port
     input  logic                     rd_en_i,
@@ -103,6 +105,42 @@ module olt_acqbuf
   end
 
   assign live_count_o = live_count_q;
+
+  // Time base restart, seen as frame 0 after another frame of the same search. It is
+  // registered with the live count, so the hand-off never pairs a count with a stale flag.
+  logic frame_zero;
+  logic search_frame_q;
+  logic restart_q;
+
+  assign frame_zero = (frame_i.count == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_frame_q <= 1'b0;
+      restart_q <= 1'b0;
+    end else if (cmd_i) begin
+      search_frame_q <= 1'b0;
+      restart_q <= 1'b0;
+    end else if (take && search_i) begin
+      search_frame_q <= 1'b1;
+      if (frame_zero && search_frame_q) begin
+        restart_q <= 1'b1;
+      end
+    end
+  end
+
+  assign restart_o = restart_q;
+
+  // Frame index of the gap, advanced by every frame that reaches the resampler
+  logic [GapCountWidth-1:0] frame_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_index_q <= '0;
+    end else if (s1_valid_q) begin
+      frame_index_q <= frame_index_q + GapCountWidth'(1);
+    end
+  end
 
   // Pre-wipe mixer
   logic [PhaseWidth-1:0] theta_q;
@@ -255,7 +293,7 @@ module olt_acqbuf
       out_q_q <= sum_q;
       out_count_q <= fresh_q ? s1_count_q : first_count_q;
       out_frac_q <= fresh_q ? phi_q : first_frac_q;
-      out_last_q <= s1_count_q[GapCountWidth-1:0];
+      out_last_q <= frame_index_q;
     end
   end
 
@@ -386,12 +424,15 @@ module olt_acqbuf
   logic [CommandHoldWidth-1:0] hold_q;
   logic gap_on_q;
   logic [GapCountWidth-1:0] gap_end_q;
-  logic [GapCountWidth-1:0] gap_left;
+  logic gap_reached;
+  logic [GapCountWidth-1:0] close_age;
 
-  assign gap_left = s1_count_q[GapCountWidth-1:0] - gap_end_q;
+  // The gap ends on the frame whose index equals the end, because the index steps by one frame
+  assign gap_reached = (frame_index_q == gap_end_q);
+  assign close_age = frame_index_q - quant_last_q;
   assign gate_event = cmd_i || step_req_i || cap_done_q;
   assign frame_eligible = (hold_q == '0) && !step_pending_q && !gate_event &&
-      (!gap_on_q || !gap_left[GapCountWidth-1]);
+      (!gap_on_q || gap_reached);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -412,6 +453,8 @@ module olt_acqbuf
       end else if (writing && write_last) begin
         gap_on_q  <= 1'b1;
         gap_end_q <= quant_last_q + GapCountWidth'(CaptureGap);
+      end else if (s1_valid_q && gap_reached) begin
+        gap_on_q <= 1'b0;
       end
     end
   end
@@ -535,5 +578,9 @@ module olt_acqbuf
   `OLT_ASSERT_NEVER(request_while_busy_a, cap_req_i && (armed_q || active_q || cap_done_q), clk_i,
                     rst_ni)
   `OLT_ASSERT_NEVER(start_while_active_a, starting && active_q, clk_i, rst_ni)
+  `OLT_ASSERT(gap_close_recent_a,
+              !(writing && write_last) || (close_age < GapCountWidth'(GapCloseLimit)), clk_i,
+              rst_ni)
+  `OLT_ASSERT_NEVER(restart_outside_search_a, $rose(restart_q) && !$past(search_i), clk_i, rst_ni)
 
 endmodule

@@ -26,6 +26,7 @@ module olt_peak
 
     // Hand-off
     input  logic             [  CountWidth-1:0] live_count_i,
+    input  logic                                restart_i,
     output olt_handoff_req_t                    handoff_req_o,
     input  olt_handoff_rsp_t                    handoff_rsp_i,
     output logic                                ho_done_o,
@@ -263,6 +264,7 @@ module olt_peak
 
   // Hand-off unit
   logic ho_start;
+  logic ho_begin;
   logic ho_done;
   logic ho_ok;
   logic [ChannelWidth-1:0] ho_channel;
@@ -272,7 +274,7 @@ module olt_peak
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
       .cfg_i       (cfg_i),
-      .start_i     (ho_start),
+      .start_i     (ho_begin),
       .phase_i     (result_q.peak[0].phase),
       .freq_i      (result_q.peak[0].freq),
       .cap_count_i (result_q.cap_count),
@@ -328,6 +330,10 @@ module olt_peak
   assign mul_a = (state_q == PkRecip) ? sum_total : SumWidth'(cfg_i.thresh);
   assign mul_b = (state_q == PkRecip) ? recip_quotient[31:0] : result_q.floor_value;
   assign ho_start = (state_q == PkIdle) && (cmd_i == PeakHandoff) && cfg_i.ho_en && result_q.detect;
+
+  // Skip the hand-off after a time base restart, because the capture count and the live count
+  // may then belong to different runs of the time base
+  assign ho_begin = ho_start && !restart_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -393,7 +399,7 @@ module olt_peak
               ack_q <= 1'b1;
             end
             PeakHandoff: begin
-              if (cfg_i.ho_en && result_q.detect) begin
+              if (ho_begin) begin
                 state_q <= PkHandoff;
               end else begin
                 ack_q <= 1'b1;

@@ -136,8 +136,13 @@ class Checker:
             self.failures += 1
 
 
-def expected_search(search, capture, captures):
-    """Grid, peaks, floor and refined peak 0 of the specification."""
+def expected_search(search, capture, captures, positions=None):
+    """Grid, peaks, floor and refined peak 0 of the specification.
+
+    positions gives the sample index of each capture's first frame when it differs from its
+    count, as after a restart of the time base."""
+    if positions is None:
+        positions = captures
     rep = model.replica(search.chips, False)
     period_len = search.coh_len * search.two_l
     per_capture = 20480 // period_len
@@ -151,8 +156,8 @@ def expected_search(search, capture, captures):
         if index not in cache:
             if index >= len(captures):
                 raise MissingCapture(index)
-            count, frac = captures[index]
-            capture.check_alignment(captures[0], captures[index])
+            count, frac = positions[index]
+            capture.check_alignment(positions[0], positions[index])
             cache[index] = capture.snapshot(count, frac, cap_len)
         return cache[index]
 
@@ -207,12 +212,17 @@ def expected_search(search, capture, captures):
     return peaks, floor, captures[cap_index], used
 
 
-def check_search(chk, search, capture, regs, captures, handoff, lead, pool_channel):
+def check_search(chk, search, capture, regs, captures, handoff, lead, pool_channel,
+                 positions=None, restarted=False):
     # Fail rather than stop when the bench took fewer captures than the model reads
     try:
-        peaks, floor, (cap_count, cap_frac), used = expected_search(search, capture, captures)
+        peaks, floor, (cap_count, cap_frac), used = expected_search(search, capture, captures,
+                                                                    positions)
     except MissingCapture as missing:
         chk.check(False, f"capture {missing.args[0]} needed by the model, {len(captures)} taken")
+        return None
+    except (AssertionError, IndexError) as error:
+        chk.check(False, f"model cannot rebuild the captures ({error!r})")
         return None
     got = peaks_from(regs)
     chk.check(len(captures) == used, f"captures taken {len(captures)}, expected {used}")
@@ -225,7 +235,12 @@ def check_search(chk, search, capture, regs, captures, handoff, lead, pool_chann
     detect = peaks[0]["mag"] * 16 >= search.thresh * floor
     status = regs[0x570]
     chk.check(((status >> 4) & 1) == detect, f"detect {(status >> 4) & 1} expected {int(detect)}")
-    if search.ho_en and detect:
+    chk.check(((status >> 15) & 1) == int(restarted),
+              f"restart status {(status >> 15) & 1} expected {int(restarted)}")
+    if search.ho_en and detect and restarted:
+        chk.check(handoff is None and (status >> 5) & 3 == 0,
+                  f"no hand-off after the restart (status 0x{status:x})")
+    elif search.ho_en and detect:
         chk.check(handoff is not None, "hand-off request presented")
         if handoff:
             chip, frac, start, carr, code, lfsr1, lfsr2, at_count = handoff
@@ -301,6 +316,132 @@ def test_multi(binary, workdir):
     rate = CA_RATE * (1 + doppler / model.L1_HZ) / model.FS
     good, err, ferr = truth_check(chk, search, regs, code_phase, rate, doppler)
     chk.check(good, f"found the signal, phase error {err:.3f} chip, frequency error {ferr:.0f} Hz")
+    return chk.failures
+
+
+def first_frame(search, line, sample):
+    """First frame and fraction of output sample number sample of the resampled line that starts
+    an output sample at frame line[0] with fraction line[1]."""
+    count, frac = line
+    frame = count + max(0, -(-(sample * model.TWO32 - frac) // search.resample))
+    return frame, (frac + (frame - count) * search.resample) % model.TWO32
+
+
+def test_restart(binary, workdir):
+    """A 3 ms x 4 dwell whose time base stops and starts again between two captures."""
+    chk = Checker("dwell_restart")
+    search = ca_search(workdir, "dwell_restart", 19, 3, 3, 4)
+    code_phase, doppler = 502.6, -420.0
+    after, pause, gap = 8, 50_000, 4096
+    n = samples_needed(search, 2 * 3 * 2 + 5 * 2)
+    path = os.path.join(workdir, "dwell_restart.bin")
+    print(f"[{search.name}] generating {n} samples", flush=True)
+    model.make_signal(path, n, search.chips, CA_RATE, code_phase, doppler, 45.0, 21)
+    lines = search.writes() + ["pool 9", "start", f"restart {after} {pause}", "wait_done"] + \
+        [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 40_000_000)
+    chk.check(rc == 0, f"bench exit {rc}")
+    restart = re.search(r"restart sample=(\d+)", log)
+    if rc != 0 or restart is None:
+        chk.check(False, "time base restarted")
+        print(log[-2000:])
+        return chk.failures
+    regs, captures, handoff, done, lead = parse(log)
+
+    # Captures after the restart count from zero on the same sample stream
+    base = int(restart.group(1))
+    before = len(re.findall(r"capture count=", log[:restart.start()]))
+    positions = [(c + (base if k >= before else 0), f) for k, (c, f) in enumerate(captures)]
+    chk.check(before == after, f"{before} captures before the restart, expected {after}")
+
+    # The next capture follows the gap in frames received, across the stopped time base
+    cap_len = (20480 // (search.coh_len * search.two_l)) * search.coh_len * search.two_l
+    if len(positions) > after:
+        line = positions[0]
+        start = ((positions[after - 1][0] - line[0]) * search.resample + line[1]) // model.TWO32
+        close = first_frame(search, line, start + cap_len)[0] - 1
+        sample = start + cap_len
+        while True:
+            sample += search.two_l - sample % search.two_l
+            frame, frac = first_frame(search, line, sample)
+            if frame >= close + gap:
+                break
+        chk.check(positions[after] == (frame, frac),
+                  f"capture {after + 1} at sample {positions[after][0]} (count "
+                  f"{captures[after][0]}) expected {frame} ({frame - base})")
+
+    # The search ends within the bound of its captures, its replays and the stop
+    start_cycle = int(re.search(r"start cycle=(\d+)", log).group(1))
+    frames_per_output = -(-model.TWO32 // search.resample)
+    per_capture = gap + (search.two_l + cap_len + 1) * frames_per_output + 64
+    bound = pause + regs[0x584] + 4096 + len(captures) * per_capture
+    took = int(done.group(1)) - start_cycle if done else -1
+    chk.check(0 < took <= bound, f"search took {took} cycles, bound {bound}")
+
+    # Results against the model on the sample stream
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    check_search(chk, search, capture, regs, captures, handoff, lead, 9, positions,
+                 restarted=True)
+    chk.check(done is not None and done.group(3) == "0", "no hand-off failure event")
+
+    rate = CA_RATE * (1 + doppler / model.L1_HZ) / model.FS
+    regs_abs = dict(regs)
+    win = captures.index((regs[0x578] | (regs[0x57C] << 32), regs[0x580])) \
+        if (regs[0x578] | (regs[0x57C] << 32), regs[0x580]) in captures else -1
+    if win >= 0:
+        regs_abs[0x578] = positions[win][0] & 0xFFFFFFFF
+        regs_abs[0x57C] = positions[win][0] >> 32
+        good, err, ferr = truth_check(chk, search, regs_abs, code_phase, rate, doppler)
+        chk.check(good, f"found the signal, phase error {err:.3f} chip, frequency error "
+                  f"{ferr:.0f} Hz")
+    else:
+        chk.check(False, "CAPTURE_COUNT names a capture of the search")
+    os.remove(path)
+    return chk.failures
+
+
+CONFIG_REGS = list(range(0x504, 0x568, 4))
+
+
+def test_busy_writes(binary, workdir):
+    """Every configuration write while BUSY is refused and changes nothing the search uses."""
+    chk = Checker("busy_writes")
+    lfsr, chips = model.glonass_code()
+    search = Search("busy_writes", workdir, 511, lfsr, chips, 0.511e6, 5, 1, 2)
+    code_phase, doppler = 301.2, 870.0
+    n = samples_needed(search, 1) + 1_000_000
+    path = os.path.join(workdir, "busy_writes.bin")
+    print(f"[{search.name}] generating {n} samples", flush=True)
+    model.make_signal(path, n, chips, 0.511e6, code_phase, doppler, 48.0, 22)
+
+    # Values that a search would notice, each allowed by its register's own rules
+    other = {0x520: 0x20000000, 0x51C: 0x01000000, 0x508: 1023, 0x52C: 0x10203,
+             0x538: (2 << 8) | (4 << 16)}
+    writes = [f"werr {a:x} {other.get(a, 0x5A5A5A5A):x}" for a in CONFIG_REGS]
+    reads = [f"r {a:x}" for a in CONFIG_REGS]
+    lines = search.writes() + ["pool 6"] + reads + ["start"] + writes + ["w 500 0"] + reads + \
+        ["wait_handoff", f"werr {BASE + 0x20:x} 20000000", f"werr {BASE + 0x44:x} 1",
+         "wait_done"] + [f"r {a:x}" for a in RESULT_REGS] + \
+        [f"w {BASE + 0x20:x} 20000000", f"r {BASE + 0x20:x}"]
+    rc, log = run_bench(binary, search, path, lines, 10_000_000)
+    chk.check(rc == 0, f"bench exit {rc} (every write while BUSY refused, the write after DONE "
+              "taken)")
+    if "handoff presented" not in log or "done cycle" not in log:
+        print(log[-2000:])
+        chk.check(False, "search ran to its hand-off and done")
+        return chk.failures
+    values = [(int(m.group(1), 16), int(m.group(2), 16))
+              for m in re.finditer(r"reg 0x([0-9a-f]+) = 0x([0-9a-f]+)", log)]
+    first = values[:len(CONFIG_REGS)]
+    second = values[len(CONFIG_REGS):2 * len(CONFIG_REGS)]
+    chk.check(first == second, "configuration unchanged by the refused writes")
+    chk.check(values[-1] == (0x520, 0x20000000), f"write after DONE taken ({values[-1]})")
+    tail = log[log.index("done cycle"):]
+    regs, captures, handoff, done, lead = parse(tail)
+    _, captures, handoff, _, lead = parse(log)
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    check_search(chk, search, capture, regs, captures, handoff, lead, 6)
+    os.remove(path)
     return chk.failures
 
 
@@ -545,7 +686,8 @@ def main():
     if args.mode == "test":
         tests = dict(refused=test_refused, code_511=test_511, soft_reset=test_srst,
                      boc=test_boc, dwell_3ms_x4=test_multi, far_bins=test_far_bins,
-                     frame_12=test_frame_12)
+                     frame_12=test_frame_12, dwell_restart=test_restart,
+                     busy_writes=test_busy_writes)
         failures = 0
         for name, func in tests.items():
             if args.only and name != args.only:

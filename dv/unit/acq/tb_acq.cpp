@@ -61,16 +61,26 @@ class Bench {
   // Advance one clock with the frame, code port and hand-off models
   void Tick() {
     // Feed zero samples past the end of the file, which no capture may use
-    size_t index = 2 * frame_count_;
+    size_t index = 2 * sample_index_;
     bool have_sample = index + 1 < samples_.size();
     if (top_->rst_ni && !have_sample && !exhausted_) {
       std::printf("note: samples end at frame %llu, zeros follow\n",
-                  static_cast<unsigned long long>(frame_count_));
+                  static_cast<unsigned long long>(sample_index_));
       exhausted_ = true;
     }
-    top_->frame_valid_i = top_->rst_ni;
-    top_->slot_i = slot_;
-    top_->frame_count_i = frame_count_;
+
+    // A stopped time base sends no frames, and its count starts again at zero
+    bool running = top_->rst_ni && pause_left_ == 0;
+    if (pause_left_ > 0 && --pause_left_ == 0) {
+      count_base_ = sample_index_;
+      slot_ = 0;
+      std::printf("restart sample=%llu cycle=%llu\n",
+                  static_cast<unsigned long long>(sample_index_),
+                  static_cast<unsigned long long>(cycle_));
+    }
+    top_->frame_valid_i = running;
+    top_->slot_i = running ? slot_ : 0;
+    top_->frame_count_i = sample_index_ - count_base_;
     top_->band0_i_i = (top_->rst_ni && have_sample) ? (samples_[index] & 7) : 0;
     top_->band0_q_i = (top_->rst_ni && have_sample) ? (samples_[index + 1] & 7) : 0;
     top_->band1_i_i = 0;
@@ -98,7 +108,7 @@ class Bench {
                     top_->ho_code_rate_o, top_->ho_lfsr1_state_o, top_->ho_lfsr2_state_o,
                     top_->ho_start_at_count_o, top_->ho_int_len_o);
         handoff_start_count_ = top_->ho_start_count_o;
-        handoff_frame_ = frame_count_;
+        handoff_frame_ = sample_index_ - count_base_;
       }
       ++handoff_wait_;
       if (handoff_wait_ == 6) {
@@ -121,9 +131,9 @@ class Bench {
       uint32_t data = code_memory_.empty() ? 0 : code_memory_.at(request_address);
       code_queue_.push_back({cycle_ + 3, request_tag, data});
     }
-    if (top_->rst_ni && ++slot_ == frame_cycles_) {
+    if (running && ++slot_ == frame_cycles_) {
       slot_ = 0;
-      ++frame_count_;
+      ++sample_index_;
     }
     ++cycle_;
 
@@ -132,6 +142,7 @@ class Bench {
                   static_cast<unsigned long long>(top_->cap_count_o), top_->cap_frac_o,
                   static_cast<unsigned long long>(cycle_));
       last_capture_cycle_ = cycle_;
+      ++captures_;
       if (first_capture_cycle_ == 0) first_capture_cycle_ = cycle_;
     }
     if (top_->array_clock_en_o) ++array_clock_cycles_;
@@ -192,10 +203,38 @@ class Bench {
       } else if (op == "start") {
         done_seen_ = false;
         array_clock_cycles_ = 0;
+        captures_ = 0;
         bool error = false;
         Access(true, 0x500, 1, &error);
         start_cycle_ = cycle_;
         std::printf("start cycle=%llu\n", static_cast<unsigned long long>(cycle_));
+      } else if (op == "restart") {
+        // Stop the frames after the given number of captures of this search, then restart the
+        // count at zero on the same sample stream
+        uint64_t after = 0;
+        uint64_t pause = 0;
+        words >> after >> pause;
+        while (captures_ < after) {
+          if (cycle_ >= max_cycles || done_seen_) {
+            std::printf("FAIL: watchdog, no capture %llu for the restart\n",
+                        static_cast<unsigned long long>(after));
+            return 1;
+          }
+          Tick();
+        }
+        std::printf("stop sample=%llu cycle=%llu\n",
+                    static_cast<unsigned long long>(sample_index_),
+                    static_cast<unsigned long long>(cycle_));
+        pause_left_ = pause;
+      } else if (op == "wait_handoff") {
+        while (!handoff_presented_) {
+          if (cycle_ >= max_cycles || done_seen_) {
+            std::printf("FAIL: watchdog, no hand-off presented\n");
+            return 1;
+          }
+          Tick();
+        }
+        std::printf("handoff presented cycle=%llu\n", static_cast<unsigned long long>(cycle_));
       } else if (op == "run") {
         uint64_t count = 0;
         words >> count;
@@ -260,7 +299,10 @@ class Bench {
   std::vector<int8_t> samples_;
   std::vector<uint32_t> code_memory_;
   std::deque<CodeResponse> code_queue_;
-  uint64_t frame_count_ = 0;
+  uint64_t sample_index_ = 0;
+  uint64_t count_base_ = 0;
+  uint64_t pause_left_ = 0;
+  uint64_t captures_ = 0;
   uint32_t slot_ = 0;
   uint32_t frame_cycles_ = 1;
   uint64_t handoffs_answered_ = 0;
