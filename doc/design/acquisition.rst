@@ -398,6 +398,11 @@ runs at the top-level rate of 12 cycles per frame.
        refinement against the model, ``RESTART`` set, no hand-off and no
        failure event, done within the bound below, signal found
      - ``make acq_test``
+   * - ``start_stopped``
+     - 511-chip LFSR code, 5 bins, 1 ms x 2, started while the frames are
+       stopped, which then begin at count zero: ``RESTART`` clear, results
+       and hand-off against the model
+     - ``make acq_test``
    * - ``busy_writes``
      - 511-chip LFSR code, 5 bins, 1 ms x 2: a write to every configuration
        register right after the start and two during the hand-off are

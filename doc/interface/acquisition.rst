@@ -298,21 +298,23 @@ runs and ``IRQ_STATUS.ACQ_DONE`` is set when any of these holds:
 
 A ``CMD.START`` while ``STATUS.BUSY`` is set is ignored and sets
 ``STATUS.ERROR``; the search in progress is not disturbed. An accepted
-start clears ``DONE``, ``ERROR``, ``REFUSED``, ``DETECT`` and the hand-off
-bits. At the end of a search ``BUSY`` clears, ``DONE`` is set and
+start clears ``DONE``, ``ERROR``, ``REFUSED``, ``DETECT``, ``RESTART`` and
+the hand-off bits. At the end of a search ``BUSY`` clears, ``DONE`` is set and
 ``IRQ_STATUS.ACQ_DONE`` is set, after the hand-off when there is one.
 
 A write to any register other than ``ACQ_CMD`` is refused with ``PSLVERR``
 when ``BUSY`` is set in its first access cycle, and it changes no register.
 ``BUSY`` is set at the latest in the cycle after the ``CMD.START`` transfer
 completes, so the next transfer always sees it. It clears in the cycle in
-which ``DONE`` or ``REFUSED`` is set, or by the soft reset below. A search and its hand-off
-therefore use exactly the configuration that the registers held when
-``CMD.START`` completed. A write of ``ACQ_CMD`` with ``START`` clear is
-accepted and has no effect. The acquisition soft reset abandons the search,
-waits for an outstanding code SRAM read and a hand-off already presented
-to the channels, and returns the engine to idle. It clears ``BUSY`` and
-leaves the configuration and result registers as they were.
+which ``DONE`` or ``REFUSED`` is set, or by the soft reset below. A search
+and its hand-off therefore use exactly the configuration that the
+registers held when ``CMD.START`` completed. A write of ``ACQ_CMD`` with
+``START`` clear is accepted and has no effect.
+
+The acquisition soft reset abandons the search, waits for an outstanding
+code SRAM read and a hand-off already presented to the channels, and
+returns the engine to idle. It clears ``BUSY`` and leaves the
+configuration and result registers as they were.
 
 ``SEARCH_CYCLES`` counts the cycles from the first replayed sample to the
 end of the search, excluding the time spent waiting for captures. A full

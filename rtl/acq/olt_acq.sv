@@ -61,6 +61,7 @@ module olt_acq
   logic busy;
   logic done;
   logic refused;
+  logic restart;
   logic [31:0] cycles;
   olt_acq_result_t result;
   logic ho_done;
@@ -93,7 +94,6 @@ module olt_acq
   logic cap_done;
   logic [CountWidth-1:0] cap_count;
   logic [FracWidth-1:0] cap_frac;
-  logic restart;
   logic rd_en;
   logic [SnapAddrWidth-1:0] rd_addr;
   logic [31:0] rd_data;

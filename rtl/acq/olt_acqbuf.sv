@@ -131,17 +131,6 @@ module olt_acqbuf
 
   assign restart_o = restart_q;
 
-  // Frame index of the gap, advanced by every frame that reaches the resampler
-  logic [GapCountWidth-1:0] frame_index_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_index_q <= '0;
-    end else if (s1_valid_q) begin
-      frame_index_q <= frame_index_q + GapCountWidth'(1);
-    end
-  end
-
   // Pre-wipe mixer
   logic [PhaseWidth-1:0] theta_q;
   logic signed [2:0] sample_i;
@@ -178,6 +167,17 @@ module olt_acqbuf
       s1_yi_q <= MixWidth'(sample_i * cos_value) + MixWidth'(sample_q * sin_value);
       s1_yq_q <= MixWidth'(sample_q * cos_value) - MixWidth'(sample_i * sin_value);
       s1_count_q <= frame_i.count;
+    end
+  end
+
+  // Frame index of the gap, advanced by every frame that reaches the resampler
+  logic [GapCountWidth-1:0] frame_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_index_q <= '0;
+    end else if (s1_valid_q) begin
+      frame_index_q <= frame_index_q + GapCountWidth'(1);
     end
   end
 

@@ -400,6 +400,38 @@ def test_restart(binary, workdir):
     return chk.failures
 
 
+def test_start_stopped(binary, workdir):
+    """A search started while the time base is stopped, which then starts at count zero."""
+    chk = Checker("start_stopped")
+    lfsr, chips = model.glonass_code()
+    search = Search("start_stopped", workdir, 511, lfsr, chips, 0.511e6, 5, 1, 2)
+    code_phase, doppler = 97.7, -1130.0
+    n = samples_needed(search, 1) + 1_000_000
+    path = os.path.join(workdir, "start_stopped.bin")
+    print(f"[{search.name}] generating {n} samples", flush=True)
+    model.make_signal(path, n, chips, 0.511e6, code_phase, doppler, 48.0, 23)
+    lines = search.writes() + ["pool 3", "restart 0 3000", "start", "wait_done"] + \
+        [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 10_000_000)
+    chk.check(rc == 0, f"bench exit {rc}")
+    restart = re.search(r"restart sample=(\d+) cycle=(\d+)", log)
+    start = re.search(r"start cycle=(\d+)", log)
+    if rc != 0 or restart is None or start is None:
+        chk.check(False, "time base stopped before the start and started after it")
+        print(log[-2000:])
+        return chk.failures
+    chk.check(int(start.group(1)) < int(restart.group(2)),
+              f"start at cycle {start.group(1)} while the frames are stopped (until cycle "
+              f"{restart.group(2)})")
+    regs, captures, handoff, done, lead = parse(log)
+    base = int(restart.group(1))
+    positions = [(c + base, f) for c, f in captures]
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    check_search(chk, search, capture, regs, captures, handoff, lead, 3, positions)
+    os.remove(path)
+    return chk.failures
+
+
 CONFIG_REGS = list(range(0x504, 0x568, 4))
 
 
@@ -687,7 +719,7 @@ def main():
         tests = dict(refused=test_refused, code_511=test_511, soft_reset=test_srst,
                      boc=test_boc, dwell_3ms_x4=test_multi, far_bins=test_far_bins,
                      frame_12=test_frame_12, dwell_restart=test_restart,
-                     busy_writes=test_busy_writes)
+                     start_stopped=test_start_stopped, busy_writes=test_busy_writes)
         failures = 0
         for name, func in tests.items():
             if args.only and name != args.only:
