@@ -167,12 +167,6 @@ Tests not run, failing or weak
        to the same lane, but does not prove that the two met in one cycle.
        Two configuration writes in one cycle cannot be seen at the ports and
        rest on the assertion ``one_config_write_a``.
-   * - Time base restart during a search
-     - The gap before a later capture of a multi-capture dwell is kept as a
-       frame count. If the time base is disabled and enabled again during
-       such a search, the count starts again at zero, and the next capture
-       waits until the count passes the old value. The specification does
-       not say what a search does across a restart.
    * - Hand-off hold at the ports
      - ``acq_handoff_apb_race`` sweeps back-to-back APB writes to the chosen
        channel over the cycles around the hand-off, but never sees one
@@ -181,3 +175,10 @@ Tests not run, failing or weak
        cover ``ho_race_refused_c`` (``make formal_handoff``). The hold also
        relies on the register port starting an access no sooner than three
        cycles after a ``CH_POOL`` write, as ``olt_regs`` does.
+   * - Time base restart at the top level
+     - ``acq_test`` (case ``dwell_restart``) restarts the time base between
+       two captures of a 3 ms x 4 dwell, but no top-level test does, and the
+       top-level reference model places later captures by sample count and
+       has no ``STATUS.RESTART``. A search that meets a restart makes no
+       hand-off even when the restart came before the capture that won,
+       which the specification states.
