@@ -66,10 +66,6 @@ Features not built or not reachable
      - Coherent length is limited to 1 ms for 10.23 Mcps codes, because the
        snapshot holds 1 ms at two samples per chip. L5-band signals are
        expected to be handed over from the L1 band.
-   * - Resampler rate before a search
-     - The specification does not say that ``RESAMPLE_RATE`` must be stable
-       for one output sample (up to 256 frames) before ``START``. A search
-       started sooner captures and hands off with a slightly drifted phase.
    * - Formal proofs at reduced size
      - The dump queue is proved only with two lanes dumping and for 12
        cycles from reset, and its drain bound is checked only in
