@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
 import shutil
 import subprocess
@@ -13,6 +14,7 @@ from pathlib import Path
 from table import read_equivalent, read_known, read_table, read_waivers
 
 ROOT = Path(__file__).resolve().parents[2]
+SLANG = "slang"
 COPY_ITEMS = ["rtl", "dv", "sw", "syn", "Makefile"]
 
 # What each test prints when one of its checks, an assertion or its cycle watchdog fails
@@ -31,6 +33,39 @@ CHECKS = {
         rf"^\[\w+\] FAIL (?!bench exit)|^FAIL: (write|watchdog)|^error: register access timed out|{ASSERTION}",
         re.MULTILINE),
 }
+
+
+def read_builds(tree):
+    """Return the shipped builds of rtl/builds.mk as (top, file list) pairs."""
+    text = (tree / "rtl" / "builds.mk").read_text()
+    match = re.search(r"^BUILDS\s*\??=((?:.*\\\n)*.*)$", text, re.MULTILINE)
+    if not match:
+        return []
+    return [tuple(item.split(":", 1)) for item in match.group(1).replace("\\", " ").split()]
+
+
+def list_files(tree, filelist):
+    """Return the sources of a file list, following nested -f lists."""
+    files = []
+    for line in (tree / filelist).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("+"):
+            continue
+        if line.startswith("-f "):
+            files += list_files(tree, line[3:].strip())
+        else:
+            files.append(line)
+    return files
+
+
+def lint_build(tree, source):
+    """Return the smallest shipped build whose file list holds the source, or None."""
+    holders = []
+    for top, filelist in read_builds(tree):
+        files = list_files(tree, filelist)
+        if source in files:
+            holders.append((len(files), top, filelist))
+    return min(holders)[1:] if holders else None
 
 
 def copy_tree(work):
@@ -75,8 +110,30 @@ def make(work, target, timeout, log):
     return code, output
 
 
-def judge(work, test, timeout, log_dir, name):
-    """Build and run a test in the copy and classify the outcome."""
+def slang(work, builds, timeout, log):
+    """Elaborate builds of the copy with slang as make lint does; return (accepted, seconds)."""
+    started = time.monotonic()
+    output = ""
+    accepted = True
+    for top, filelist in builds:
+        try:
+            result = subprocess.run([SLANG, "-q", "-f", filelist, "--top", top], cwd=work, capture_output=True,
+                                    text=True, timeout=timeout)
+            output += f"slang {top} {filelist}: exit {result.returncode}\n" + result.stdout + result.stderr
+            accepted = accepted and result.returncode == 0
+        except subprocess.TimeoutExpired:
+            output += f"slang {top} {filelist}: time-out\n"
+            accepted = False
+    log.write_text(output)
+    return accepted, time.monotonic() - started
+
+
+def judge(work, test, builds, timeout, log_dir, name):
+    """Elaborate, build and run a test in the copy and classify the outcome."""
+    accepted, seconds = slang(work, builds, timeout, log_dir / f"{name}.slang.log")
+    print(f"mutants: {name} slang {'accepts' if accepted else 'rejects'} the copy in {seconds:.2f} s", flush=True)
+    if not accepted:
+        return "no build"
     code, _ = make(work, f"{test}_build", timeout, log_dir / f"{name}.build.log")
     if code is None:
         return "build time-out"
@@ -99,7 +156,11 @@ def main():
     parser.add_argument("--build", default="build", help="build folder of the repository")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per make call in seconds")
     parser.add_argument("--jobs", type=int, default=1, help="mutants run side by side")
+    parser.add_argument("--slang", default=os.environ.get("SLANG", "slang"), help="slang executable")
     args = parser.parse_args()
+
+    global SLANG
+    SLANG = args.slang
 
     rows = read_table()
     waived = read_waivers()
@@ -119,6 +180,16 @@ def main():
               file=sys.stderr)
         return 1
 
+    # Find the build that make lint reads each mutated file in, so slang can reject what lint would
+    builds = {}
+    for row in rows:
+        build = lint_build(ROOT, row["file"])
+        if build is None:
+            print(f"mutants: no shipped build in rtl/builds.mk holds {row['file']} (row {row['id']}), "
+                  "so slang cannot check it", file=sys.stderr)
+            return 1
+        builds[row["id"]] = build
+
     base = (ROOT / args.build / "mutants").resolve()
     log_dir = base / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
@@ -128,7 +199,8 @@ def main():
         work = base / "clean"
         print(f"mutants: clean run of {test}", flush=True)
         copy_tree(work)
-        outcome = judge(work, test, args.timeout, log_dir, f"clean.{test}")
+        test_builds = sorted({builds[r["id"]] for r in rows if r["test"] == test})
+        outcome = judge(work, test, test_builds, args.timeout, log_dir, f"clean.{test}")
         if outcome != "survived":
             print(f"mutants: {test} does not pass unmutated ({outcome}), see {log_dir}", file=sys.stderr)
             return 1
@@ -142,7 +214,7 @@ def main():
         if not apply(row, work):
             outcome = "line gone"
         else:
-            outcome = judge(work, row["test"], args.timeout, log_dir, f"m{row['id']}")
+            outcome = judge(work, row["test"], [builds[row["id"]]], args.timeout, log_dir, f"m{row['id']}")
         if outcome == "survived" and row["id"] in equivalent:
             outcome = "equivalent"
         elif outcome == "survived" and row["id"] in waived:
@@ -175,7 +247,7 @@ def main():
     print(f"mutants: {killed} killed, {waived_count} waived, {known_count} listed as known issues, "
           f"{len(bad)} not killed or listed wrongly")
     for row, outcome in bad:
-        if outcome in ("no build", "line gone"):
+        if outcome.startswith(("no build", "line gone")):
             print(f"mutants: {row['id']} {outcome}, so its row leaves the table")
     return 1 if bad else 0
 
