@@ -18,7 +18,7 @@ DESIGNS = {
     "5": ("olt_dfe_hist", "rtl/olt_dfe.f", False),
     "11": ("olt_loop_filter", "rtl/olt_loop.f", True),
     "13": ("olt_cordic", "rtl/olt_loop.f", False),
-    "26": ("olt_bank_ram", "rtl/olt_ctx.f", False),
+    "32": ("olt_ctx_flags", "rtl/olt_ctx.f", True),
 }
 
 PROVED = "Successfully proved designs equivalent"
