@@ -13,18 +13,20 @@ sys.path.insert(0, str(HERE.parent))
 from run import ROOT, apply  # noqa: E402
 from table import read_table  # noqa: E402
 
-# Module under proof, its file list and whether to partition by single bits
+# Module under proof, its file list, whether to partition by single bits and the unchanged submodules
+# kept as black boxes
 DESIGNS = {
-    "5": ("olt_dfe_hist", "rtl/olt_dfe.f", False),
-    "11": ("olt_loop_filter", "rtl/olt_loop.f", True),
-    "13": ("olt_cordic", "rtl/olt_loop.f", False),
-    "32": ("olt_ctx_flags", "rtl/olt_ctx.f", True),
+    "5": ("olt_dfe_hist", "rtl/olt_dfe.f", False, ()),
+    "11": ("olt_loop_filter", "rtl/olt_loop.f", True, ()),
+    "13": ("olt_cordic", "rtl/olt_loop.f", False, ()),
+    "32": ("olt_ctx_flags", "rtl/olt_ctx.f", True, ()),
+    "37": ("olt_shadow", "rtl/olt_ctx.f", False, ("olt_ram_1p",)),
 }
 
 PROVED = "Successfully proved designs equivalent"
 
 
-def read_script(tree, filelist, top):
+def read_script(tree, filelist, top, boxes):
     """Yosys commands that read one copy of the tree."""
     includes = []
     files = []
@@ -36,14 +38,20 @@ def read_script(tree, filelist, top):
             includes.append(f"-I {tree / line[len('+incdir+'):]}")
         else:
             files.append(str(tree / line))
-    return (f"read_slang -DSYNTHESIS {' '.join(includes)} --top {top} {' '.join(files)}\n"
+    # Keep the hierarchy only where a submodule is boxed, because the RAM behind a wrapper is a memory that the
+    # sat strategy skips
+    hierarchy = "--best-effort-hierarchy " if boxes else ""
+    blackbox = "".join(f"blackbox {name}$*\n" for name in boxes)
+    return (f"read_slang -DSYNTHESIS {hierarchy}{' '.join(includes)} --top {top} {' '.join(files)}\n"
+            f"{blackbox}"
             f"prep -top {top}\n"
+            "memory_map\n"
             "flatten\n"
             "opt_clean\n")
 
 
 def prove(row, base, timeout):
-    top, filelist, split = DESIGNS[row["id"]]
+    top, filelist, split, boxes = DESIGNS[row["id"]]
     work = base / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
@@ -61,8 +69,8 @@ def prove(row, base, timeout):
     config = work / f"m{row['id']}.eqy"
     config.write_text(
         ("[options]\nsplitnets on\n\n" if split else "") +
-        "[gold]\n" + read_script(gold, filelist, top) + "\n"
-        "[gate]\n" + read_script(gate, filelist, top) + "\n"
+        "[gold]\n" + read_script(gold, filelist, top, boxes) + "\n"
+        "[gate]\n" + read_script(gate, filelist, top, boxes) + "\n"
         "[strategy sat]\n"
         "use sat\n"
         "depth 5\n")
