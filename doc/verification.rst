@@ -254,6 +254,15 @@ It adds about one minute (proofs 31 s and covers 27 s, side by side, and a
 checker bench of about 16 s), and a clean ``make formal`` with it passed on
 other cores (89 properties, 9 checker runs).
 
+Each mutant copy is elaborated with slang, as ``make lint`` reads it, before
+it is built. This adds 0.1 to 0.4 s to a row, against 14 to 361 s for its
+build and test. The tracking share was run again with this step
+(``make mutants UNITS=track MUTANT_JOBS=2`` on six cores shared with other
+jobs) and took 14 min 41 s: about 2.5 minutes for the clean run of
+``track_test`` and 144 s per row on average. Seven of its nine rows were
+killed, and rows 32 and 37 passed the test and are listed as known issues.
+The whole ``make mutants`` stage was not run again.
+
 Test plan
 ---------
 
