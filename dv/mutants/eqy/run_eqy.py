@@ -19,7 +19,7 @@ DESIGNS = {
     "5": ("olt_dfe_hist", "rtl/olt_dfe.f", False, ()),
     "11": ("olt_loop_filter", "rtl/olt_loop.f", True, ()),
     "13": ("olt_cordic", "rtl/olt_loop.f", False, ()),
-    "32": ("olt_ctx_flags", "rtl/olt_ctx.f", True, ()),
+    "32": ("olt_ctx_flags", "rtl/olt_ctx.f", False, ()),
     "37": ("olt_shadow", "rtl/olt_ctx.f", False, ("olt_ram_1p",)),
 }
 
@@ -50,7 +50,7 @@ def read_script(tree, filelist, top, boxes):
             "opt_clean\n")
 
 
-def prove(row, base, timeout):
+def prove(row, base, timeout, depth, sat_timeout):
     top, filelist, split, boxes = DESIGNS[row["id"]]
     work = base / f"m{row['id']}"
     if work.exists():
@@ -73,7 +73,12 @@ def prove(row, base, timeout):
         "[gate]\n" + read_script(gate, filelist, top, boxes) + "\n"
         "[strategy sat]\n"
         "use sat\n"
-        "depth 5\n")
+        f"depth {depth}\n" +
+        (f"timeout {sat_timeout}\n\n"
+         "[strategy pdr]\n"
+         "use sby\n"
+         "engine abc pdr\n"
+         "xprop off\n" if sat_timeout else ""))
 
     print(f"eqy: {row['id']} {row['file']}:{row['line']} on {top}", flush=True)
     log = work / "eqy.log"
@@ -101,6 +106,9 @@ def main():
     parser.add_argument("--id", action="append", help="rows to prove (all listed here by default)")
     parser.add_argument("--build", default="build", help="build folder of the repository")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per proof in seconds")
+    parser.add_argument("--depth", type=int, default=5, help="induction depth of the sat strategy")
+    parser.add_argument("--sat-timeout", type=int, default=0,
+                        help="hand a partition that sat has not decided in this many seconds to abc pdr")
     args = parser.parse_args()
 
     ids = args.id or sorted(DESIGNS, key=int)
@@ -115,7 +123,7 @@ def main():
         if row_id not in rows:
             print(f"eqy: {row_id} FAIL, not in the table")
             failures += 1
-        elif not prove(rows[row_id], base, args.timeout):
+        elif not prove(rows[row_id], base, args.timeout, args.depth, args.sat_timeout):
             failures += 1
     print(f"eqy: {len(ids) - failures} of {len(ids)} proved equivalent")
     return 1 if failures else 0
