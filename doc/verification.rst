@@ -260,8 +260,11 @@ build and test. The tracking share was run again with this step
 (``make mutants UNITS=track MUTANT_JOBS=2`` on six cores shared with other
 jobs) and took 14 min 41 s: about 2.5 minutes for the clean run of
 ``track_test`` and 144 s per row on average. Seven of its nine rows were
-killed, and rows 32 and 37 passed the test and are listed as known issues.
-The whole ``make mutants`` stage was not run again.
+killed, and rows 32 and 37 passed the test. Row 32 was then proved
+equivalent by eqy in about 8 minutes (``python3
+dv/mutants/eqy/run_eqy.py --id 32 --depth 1 --sat-timeout 20``), and row 37
+is listed as a known issue. The whole ``make mutants`` stage was not run
+again.
 
 Test plan
 ---------

@@ -242,9 +242,11 @@ def main():
     killed = sum(1 for _, outcome in results if outcome == "killed")
     waived_count = sum(1 for _, outcome in results if outcome == "waived")
     known_count = sum(1 for _, outcome in results if outcome == "known issue")
+    equivalent_count = sum(1 for _, outcome in results if outcome == "equivalent")
     bad = [(r, outcome) for r, outcome in results
            if outcome not in ("killed", "waived", "known issue", "equivalent")]
-    print(f"mutants: {killed} killed, {waived_count} waived, {known_count} listed as known issues, "
+    print(f"mutants: {killed} killed, {equivalent_count} proved equivalent, {waived_count} waived, "
+          f"{known_count} listed as known issues, "
           f"{len(bad)} not killed or listed wrongly")
     for row, outcome in bad:
         if outcome.startswith(("no build", "line gone")):
