@@ -56,11 +56,13 @@ Features not built or not reachable
 
    * - Item
      - Reason
-   * - Mutants without a kill
-     - Of the nine tracking rows, six are killed by ``track_test``, row 26
-       is waived (it changes only an unused lint helper and cannot be read by
-       slang or eqy), and rows 31 and 32 survive without a test or a
-       proof (``dv/mutants/known.csv``). Rows 5, 11 and 13 are proved
+   * - Mutant without a kill
+     - Of the nine tracking rows, seven are killed by ``track_test``. Row 37
+       starts the shadow store's write-back priority loop two passes past
+       the four lanes of its bank. The read is zero in simulation, so no
+       test can tell the row apart, and undefined after synthesis, where
+       eqy finds a counterexample (``dv/mutants/known.csv``). It needs a
+       waiver, and none is granted. Rows 5, 11, 13 and 32 are proved
        equivalent by eqy, which is not part of CI.
    * - 10.23 Mcps acquisition
      - Coherent length is limited to 1 ms for 10.23 Mcps codes, because the

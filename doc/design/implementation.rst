@@ -577,11 +577,12 @@ drawn and run. You run them with::
 
    make mutants
 
-The table holds 30 rows, 15 on control lines. Rows 16, 17, 19, 27 and one
-earlier draw of row 32 left it: the lines of rows 16, 17 and 19 are gone
-after the acquisition changes, and rows 27 and 32 (an enumeration value of
-the tracking package) did not build. Later draws added rows 32 to 34. Rows
-whose text moved to another line were renumbered to that line.
+The table holds 30 rows, 15 on control lines. Rows 16, 17, 19, 26, 27, 31,
+35 and one earlier draw of row 32 left it, for the reasons listed in
+``dv/mutants/README.rst``: the lines of rows 16, 17 and 19 are gone after
+the acquisition changes, and the others did not build. Later draws added
+rows 32 to 34, 36 and 37. Rows whose text moved to another line were
+renumbered to that line.
 
 .. list-table::
    :header-rows: 1
@@ -629,12 +630,12 @@ whose text moved to another line were renumbered to that line.
      - 0
      - 0
    * - ``track``
-     - 23 to 26, 28 to 32
+     - 23 to 25, 28 to 30, 32, 36, 37
      - ``track_test``
-     - 6
+     - 7
+     - 1 (row 32)
      - 0
-     - 1 (row 26)
-     - 2 (rows 31 and 32)
+     - 1 (row 37)
 
 ``track_test`` runs eight short top-level tests of the tracking engine
 against the model (``TRACK_TESTS`` in ``dv/dv.mk``), so each tracking mutant
@@ -642,17 +643,27 @@ rebuilds the whole harness. Row 23 survived its first run and is killed since
 ``corner_arm_boundary`` joined the list. Row 30 is killed since
 ``top_memcode_rewind`` joined it: the fault changes the very late tap of a
 memory-code start whose first rewound chip is the last chip of a code word.
-Row 26 generates an unused lint helper, which slang and therefore eqy reject,
-and is waived. Rows 31 and 32 survive without a test or a proof and are
-listed in ``dv/mutants/known.csv`` and ``doc/known_issues.rst``.
+Every mutated copy is elaborated with slang, as ``make lint`` reads it,
+before it is built, so rows 26, 31 and 35, which Verilator built but slang
+rejects, left the table. Row 37 starts a priority loop two passes past the
+four lanes of a shadow bank. Those passes read past the vector, which is
+zero in simulation and undefined after synthesis, where eqy finds a
+counterexample, so no test can catch the row. It is listed in
+``dv/mutants/known.csv`` and ``doc/known_issues.rst``.
 
-Rows 5, 11 and 13 survive their tests because the fault cannot change an
-output. Rows 5 and 13 add a loop pass whose only write falls outside its
-array, and row 11 moves the lower clamp onto the value that truncation
+Rows 5, 11, 13 and 32 survive their tests because the fault cannot change
+an output. Rows 5 and 13 add a loop pass whose only write falls outside its
+array, row 32 adds a pass that reads only past its arrays and elaborates to
+nothing, and row 11 moves the lower clamp onto the value that truncation
 already gives. Each is proved equivalent to the original module by eqy, which
 you run with::
 
    python3 dv/mutants/eqy/run_eqy.py --build build --id 5 --id 11 --id 13
+   python3 dv/mutants/eqy/run_eqy.py --build build --id 32 --depth 1 --sat-timeout 20
+
+The second command sends the partitions that sat leaves undecided after
+20 seconds to abc pdr without x propagation. The proofs of rows 11 and 32
+take about 10 and 8 minutes.
 
 It prints PASS for a row only when eqy exits cleanly and reports the designs
 equivalent. All three were proved again on the present RTL, row 11 with the
