@@ -15,14 +15,19 @@ RTL_SRCS     := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 SIM_THREADS ?= 1
 SIM_THREAD_FLAGS := $(if $(filter-out 1,$(SIM_THREADS)),--threads $(SIM_THREADS) --threads-dpi none)
 
-# Rebuild when the thread count changes
-SIM_CONFIG := threads=$(SIM_THREADS)
+# Keep the optimization levels out of CFLAGS, which follow OPT_SLOW on the compile line and would override it.
+# The run-once code, mostly the coverage point table, is compiled at -O0 because at -O2 that table alone
+# takes minutes
+SIM_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+
+# Rebuild when the thread count or the optimization levels change
+SIM_CONFIG := threads=$(SIM_THREADS) $(SIM_OPT)
 $(shell mkdir -p $(SIM_DIR) && (echo '$(SIM_CONFIG)' | cmp -s - $(SIM_DIR)/config || echo '$(SIM_CONFIG)' > $(SIM_DIR)/config))
 
-SIM_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
+SIM_CFLAGS := -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
 SIM_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique $(SIM_THREAD_FLAGS) \
   -Wno-fatal -Wno-lint -Wno-style --output-groups 0 --top-module tb_top -Mdir $(SIM_DIR)/obj -o olt_sim \
-  -CFLAGS "$(SIM_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+  -CFLAGS "$(SIM_CFLAGS)" -MAKEFLAGS "$(SIM_OPT)"
 
 .PHONY: sim tb_selftest latency_target meas_target
 

@@ -2,6 +2,7 @@
 """Formal proof runner."""
 
 import argparse
+import concurrent.futures
 import csv
 import io
 import json
@@ -72,12 +73,31 @@ def short_name(name):
     return name.replace("\\", "")
 
 
-def run_job(sby_file, build, jobs):
+# Start the longest proofs first, in the order of their times in the last full run, so the two workers finish
+# together; every other task follows in file order
+LONG_TASKS = ["olt_apb_code:prove", "olt_dma_axi:response", "olt_acq_replica:keep", "olt_acq_replica:primed",
+              "olt_dma_axi:write", "olt_codemem:data", "olt_handoff:prove", "olt_handoff:cover",
+              "olt_dump_queue:bmc"]
+
+
+def task_names(sby_file):
+    info = json.loads(subprocess.run(["sby", "--dumptaskinfo", str(sby_file)],
+                                     capture_output=True, text=True, check=True).stdout)
+    return list(info)
+
+
+def run_task(sby_file, task, build):
+    # Run one task of one proof file on one core
+    prefix = build / sby_file.stem
+    subprocess.run(["sby", "-f", "-j", "1", "--prefix", str(prefix), str(sby_file), task],
+                   stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    seconds = task_seconds(pathlib.Path(f"{prefix}_{task}"))
+    print(f"formal: {sby_file.stem}:{task} done in {seconds} s", flush=True)
+
+
+def read_job(sby_file, build):
     name = sby_file.stem
     prefix = build / name
-    print(f"formal: running {sby_file.name}", flush=True)
-    subprocess.run(["sby", "-f", "-j", str(jobs), "--prefix", str(prefix), str(sby_file)],
-                   stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
     info = json.loads(subprocess.run(["sby", "--dumptaskinfo", str(sby_file)],
                                      capture_output=True, text=True, check=True).stdout)
     results = []
@@ -146,11 +166,28 @@ def main():
         print("formal: no proof files found")
         return 1
 
+    # Run every task of every file on a shared pool of workers, the longest first
+    tasks = []
+    broken = {}
+    for sby_file in sby_files:
+        try:
+            tasks += [(sby_file, task) for task in task_names(sby_file)]
+        except (subprocess.CalledProcessError, OSError, ValueError) as error:
+            broken[sby_file] = error
+    rank = {name: index for index, name in enumerate(LONG_TASKS)}
+    tasks.sort(key=lambda item: rank.get(f"{item[0].stem}:{item[1]}", len(rank)))
+    print(f"formal: {len(tasks)} tasks from {len(sby_files)} files on {args.jobs} workers", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(lambda item: run_task(item[0], item[1], build), tasks))
+
+    # Read the results file by file
     results = []
     for sby_file in sby_files:
         try:
-            results.extend(run_job(sby_file, build, args.jobs))
-        except (RuntimeError, subprocess.CalledProcessError, OSError) as error:
+            if sby_file in broken:
+                raise broken[sby_file]
+            results.extend(read_job(sby_file, build))
+        except (RuntimeError, subprocess.CalledProcessError, OSError, ValueError) as error:
             print(f"formal: {sby_file.name}: {error}")
             results.append({"property": sby_file.stem, "instances": 0, "task": sby_file.stem,
                             "mode": "-", "engine": "-", "result": "ERROR", "depth": "-",
