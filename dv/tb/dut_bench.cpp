@@ -24,7 +24,13 @@ void DutBench::eval_pre(Pins& pins) {
 
   // Check assertions from the fourth cycle after reset release; before that the state is random
   released_ = pins.rst_n ? released_ + 1 : 0;
-  context_->assertOn(released_ > 4);
+  bool checking = released_ > 4;
+  if (checking != checking_) {
+    context_->assertOn(checking);
+    checking_ = checking;
+  }
+
+  // Lower the clock together with the new inputs
   top.clk_i = 0;
   top.rst_ni = pins.rst_n;
   top.band0_valid_i = pins.band_valid[0];
@@ -50,13 +56,12 @@ void DutBench::eval_pre(Pins& pins) {
   read_outputs(pins);
 }
 
+// Nothing in the design acts on the falling edge, so the clock falls in the next eval_pre instead of in an
+// evaluation of its own, which would cost a third of the assertion sampling
 void DutBench::edge(Pins& pins) {
   top_->clk_i = 1;
   top_->eval();
-  context_->timeInc(1);
-  top_->clk_i = 0;
-  top_->eval();
-  context_->timeInc(1);
+  context_->timeInc(2);
 }
 
 void DutBench::read_outputs(Pins& pins) {

@@ -20,5 +20,6 @@ class DutBench : public Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_top> top_;
   uint64_t released_ = 0;
+  bool checking_ = false;
   void read_outputs(Pins& pins);
 };
