@@ -87,11 +87,12 @@ def task_names(sby_file):
 
 
 def run_task(sby_file, task, build):
-    # Run one task of one proof file on one core
-    prefix = build / sby_file.stem
-    subprocess.run(["sby", "-f", "-j", "1", "--prefix", str(prefix), str(sby_file), task],
+    # Run one task of one proof file on one core, in a folder of its own so that it keeps its own status
+    # database, which a run of another task of the same file would otherwise reset
+    workdir = build / f"{sby_file.stem}_{task}"
+    subprocess.run(["sby", "-f", "-j", "1", "-d", str(workdir), str(sby_file), task],
                    stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
-    seconds = task_seconds(pathlib.Path(f"{prefix}_{task}"))
+    seconds = task_seconds(workdir)
     print(f"formal: {sby_file.stem}:{task} done in {seconds} s", flush=True)
 
 
