@@ -149,48 +149,35 @@ their data.
 Harness speed
 -------------
 
-A profile of ``top_all96`` (``perf record``, 30 s) puts about 95 % of the
-time in the verilated design: the sequential and combinational blocks of
-``olt_top`` (about 80 %), the sampling of assertion operands (9 %) and the
-assertion-enable check (5 %). The harness, the reference model and the
-signal generator take the rest. The harness does its background work (ring
-draining, the reference model and the acquisition bench's front end) once per
-sample rather than once per cycle, but this is not measurable against the
-design's cost.
+A profile of ``top_track`` seed 3 (``perf record`` on the plain build,
+1,456,354 cycles) puts about 96 % of the time in the verilated design and
+the Verilator runtime. One combinational function, the stage logic of the
+loop engine's pipeline (``olt_loop_filter``, ``olt_lock_cn0`` and the
+discriminators), takes 47 %, because Verilator evaluates it every cycle
+whether or not a dump is in the pipeline. Sampling the assertion operands takes 12 % and the sequential
+blocks most of the rest. The harness, the reference model and the signal
+generator take about 3 % together, because they already do their work once
+per sample or per record (ring draining, the reference model and the
+acquisition bench's front end), so per-cycle work in the harness is not
+where the time goes.
 
-Every build is ``-O2`` (``OPT_FAST``, ``OPT_GLOBAL`` and the harness), with
-``-O1`` for the run-once initialization code. ``SIM_THREADS`` sets
-Verilator's ``--threads``. Two threads help only where a core is free beside
-each test job, so CI, with two jobs on two cores, builds with one.
+The harness evaluates the design twice per cycle: with the new inputs and
+the clock low, then at the rising edge. Nothing in the design acts on the
+falling edge, and every evaluation samples all assertion operands, so the
+clock falls together with the next inputs rather than in an evaluation of
+its own. In a profile of the same run, the loop engine's share rose from
+46.8 % to 49.9 %, so the run takes about 6 % less CPU time.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Run
-     - Before
-     - After
-   * - ``top_track`` seed 3, 1,456,330 cycles, one thread, cycles per
-       second of CPU time (``/usr/bin/time``)
-     - 16,800 (86.7 s user)
-     - 16,700 (87.1 s user)
-   * - ``top_all96`` seed 1, 1,486,272 cycles, one thread, wall time on a
-       quiet machine
-     - 18,591
-     - not measured
-   * - ``top_notch`` seed 2, 1,517,502 cycles, coverage build, cycles per
-       second of CPU time
-     - no coverage build
-     - 11,900 (127.5 s user)
-
-Both ``top_track`` runs ran side by side on a shared machine with a load
-average above 20, where each got about a fifth of a core (488 s and 483 s of
-wall time), so the CPU-time figure is the comparison. A two-thread build
-could not be timed fairly on that machine: with more runnable threads than
-cores its worker threads wait on each other, and it ran several times slower
-than the one-thread build. The speed of the harness is therefore unchanged,
-and the CI time was cut by shortening the tests and by running the
-top-level tests once instead of twice.
+The design and the harness are compiled at ``-O2`` (``OPT_FAST``), the
+Verilator runtime at ``-O2`` (``OPT_GLOBAL``) and the run-once code at
+``-O0`` (``OPT_SLOW``). No level goes in ``CFLAGS``, which Verilator's
+makefile places after ``OPT_SLOW``. In the coverage build the run-once code
+holds the table of 12,732 coverage points in one function, which took GCC
+more than six minutes at ``-O2``. ``--x-assign unique`` and ``--x-initial
+unique`` stay, because the random start state of every test depends on
+them. ``SIM_THREADS`` sets Verilator's ``--threads``. Two threads help only
+where a core is free beside each test job, so CI, with two jobs on two
+cores, builds with one.
 
 Measured figures
 ----------------
@@ -226,9 +213,9 @@ CI time
 -------
 
 CI runs every stage on two jobs whatever the machine, so its wall time is
-about the same on two cores as on more. It was measured with
+about the same on two cores as on more. The whole run was measured with
 ``taskset -c 0,1 .ci/run`` in a clean clone, while the other cores ran a
-synthesis and proofs, so the figures are upper bounds. The stage times are
+synthesis and proofs, so its figures are upper bounds. Its stage times are
 sums of the per-run times that the scripts print.
 
 .. list-table::
@@ -236,9 +223,9 @@ sums of the per-run times that the scripts print.
    :widths: 40 60
 
    * - Stage
-     - Wall time
+     - Wall time in ``taskset -c 0,1 .ci/run``
    * - ``make lint``, ``make elab``, the coverage build of the harness
-     - about 9 minutes
+     - about 9 minutes, of which the build took 372 s
    * - ``make test`` (91 runs on two workers) and ``make coverage``
      - 34 min 21 s
    * - ``make formal`` (70 properties then, and the checker runs)
@@ -249,10 +236,115 @@ sums of the per-run times that the scripts print.
    * - Whole run
      - 77 min 37 s, passed
 
-The proof of the hand-off against APB joined ``make formal`` after that run.
-It adds about one minute (proofs 31 s and covers 27 s, side by side, and a
-checker bench of about 16 s), and a clean ``make formal`` with it passed on
-other cores (89 properties, 9 checker runs).
+The ten longest runs of ``make test`` in that CI run took a third of the
+test stage, and every one is a top-level test that tracks for several
+milliseconds of signal:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 25 25
+
+   * - Test
+     - Seed
+     - Cycles
+     - Seconds
+   * - ``top_e1_track``
+     - 1
+     - 7,741,869
+     - 389.5
+   * - ``top_restart``
+     - 1
+     - 5,305,861
+     - 142.7
+   * - ``top_restart``
+     - 2
+     - 5,305,864
+     - 134.5
+   * - ``acq_handoff_spacing``
+     - 1
+     - 3,328,853
+     - 125.0
+   * - ``acq_handoff_spacing``
+     - 2
+     - 3,328,853
+     - 118.1
+   * - ``top_mixed_ownership``
+     - 1
+     - 3,621,067
+     - 115.2
+   * - ``top_mixed_ownership``
+     - 2
+     - 3,621,064
+     - 114.3
+   * - ``top_fw_loops``
+     - 2
+     - 3,380,381
+     - 110.4
+   * - ``top_spacing``
+     - 1
+     - 2,894,168
+     - 106.5
+   * - ``acq_multi_dwell``
+     - 1
+     - 3,584,359
+     - 103.4
+
+The runs together took 4,122 s on two workers that finished within a few
+seconds of each other, so the order of the list gains nothing more. The
+harness runs at 20,000 to 46,000 cycles per second, slowest with all 96
+channels tracking.
+
+Three changes since that run shorten the stages without changing a check.
+The stage figures below were measured with ``taskset -c 0,1`` on a machine
+whose other cores, and at times cores 0 and 1 as well, were loaded by other
+builds and runs, so the CPU times are the fairer comparison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Stage and command
+     - Before
+     - After
+   * - ``make lint``
+     - 11 s
+     - unchanged
+   * - ``make elab``
+     - 54 s
+     - unchanged
+   * - ``make sim_coverage`` in a clean tree, compiler cache off
+     - 10 min 55 s (681 s CPU)
+     - 4 min 27 s (219 s CPU)
+   * - ``make sim`` in a clean tree, compiler cache off
+     - 2 min 54 s (230 s CPU)
+     - 177 s CPU (the wall time, 11 min 18 s, was taken with the proofs
+       sharing the two cores)
+   * - ``make test`` and ``make coverage``, CPU time of the top-level runs
+     - 100 %
+     - about 94 % (``perf record`` of ``top_track`` seed 3, see Harness
+       speed)
+   * - ``make formal``, proofs
+     - 718 s, the sum over the proof files of each file's longest task in
+       the CI run
+     - 15 min 32 s (653 s CPU) on the loaded machine, 89 properties, none
+       failing; about 460 s when the task times of the CI run are scheduled
+       on two workers, longest first
+
+The coverage build is faster because its run-once code is now compiled at
+``-O0`` (see Harness speed). ``make formal`` now runs every task of every
+proof file on one pool of two workers, the longest first, instead of one
+file at a time with its own tasks side by side, which left a core idle
+behind every file's longest task. The engines, depths and properties are
+unchanged. The after figure is from ``taskset -c 0,1 make formal_proofs``
+on the loaded machine, where single tasks took up to seven times as long as
+in the CI run (``olt_acq_replica:primed`` 490 s against 71 s), so it is not a
+fair comparison. An earlier run under heavier load was starved of CPU time,
+and two proofs reached their 600 s limit. ``make mutants`` is unchanged.
+
+The whole run has not been repeated since these changes. The runs of
+``make test_long`` stay outside CI, because they hold about 98 million
+cycles, and ``acq_cold`` alone, about 56 million cycles in one run, would
+keep one worker busy for more than 20 minutes at the harness's speed.
 
 Test plan
 ---------
