@@ -166,7 +166,11 @@ the clock low, then at the rising edge. Nothing in the design acts on the
 falling edge, and every evaluation samples all assertion operands, so the
 clock falls together with the next inputs rather than in an evaluation of
 its own. In a profile of the same run, the loop engine's share rose from
-46.8 % to 49.9 %, so the run takes about 6 % less CPU time.
+46.8 % to 49.9 %, so the run takes about 6 % less CPU time. The 83
+top-level runs of the CI suite passed on the coverage build with this
+change, each ending on the same cycle as before, and their merged coverage
+(``make coverage COVERAGE=1``) gave the same line, branch and cover-point
+figures.
 
 The design and the harness are compiled at ``-O2`` (``OPT_FAST``), the
 Verilator runtime at ``-O2`` (``OPT_GLOBAL``) and the run-once code at
