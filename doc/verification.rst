@@ -166,7 +166,10 @@ the clock low, then at the rising edge. Nothing in the design acts on the
 falling edge, and every evaluation samples all assertion operands, so the
 clock falls together with the next inputs rather than in an evaluation of
 its own. In a profile of the same run, the loop engine's share rose from
-46.8 % to 49.9 %, so the run takes about 6 % less CPU time. The 83
+46.8 % to 49.9 %, which points to about 6 % less CPU time. Four pairs of
+runs side by side on a shared machine (``olt_sim --test top_track --seed
+3``, old and new plain builds) took 131.6 s and 129.4 s of CPU time in all,
+2 % less, with pairs ranging from 15 % faster to 7 % slower. The 83
 top-level runs of the CI suite passed on the coverage build with this
 change, each ending on the same cycle as before, and their merged coverage
 (``make coverage COVERAGE=1``) gave the same line, branch and cover-point
@@ -325,8 +328,8 @@ builds and runs, so the CPU times are the fairer comparison.
        sharing the two cores)
    * - ``make test`` and ``make coverage``, CPU time of the top-level runs
      - 100 %
-     - about 94 % (``perf record`` of ``top_track`` seed 3, see Harness
-       speed)
+     - about 94 % from the ``perf record`` shares of ``top_track`` seed 3,
+       98 % in four paired runs (see Harness speed)
    * - ``make formal``, proofs
      - 718 s, the sum over the proof files of each file's longest task in
        the CI run
