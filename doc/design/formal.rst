@@ -32,7 +32,9 @@ Running the proofs
        property from the SymbiYosys status database, and prints one row per
        property with its task time. It fails on any failed, undecided or
        missing property and on any tool error. Each task stops after 600
-       seconds, and its open properties then count as undecided.
+       seconds, and its open properties then count as undecided. The tasks
+       of every file share two workers, the longest first, each in its own
+       work folder.
    * - ``formal_unit_sva``
      - Builds the DMA testbench (``dv/unit/dma``), the register file,
        time base and code SRAM testbench (``dv/unit/platform``) and the
