@@ -35,6 +35,7 @@ ELAB_TOPS ?= $(BUILDS)
 -include dv/unit/acq/acq.mk
 -include dv/unit/dfe/dfe.mk
 -include syn/syn.mk
+-include syn/gates.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 

@@ -1,0 +1,94 @@
+# Gate-level simulation of the unit netlists, outside CI
+
+GATES_UNITS ?= olt_regs olt_time olt_dfe olt_codemem olt_dma olt_loop
+GATES_OUT   ?= $(BUILD)/gates
+GATES_NETS  ?= $(GATES_OUT)
+GATES_SEED  ?= 3
+
+.PHONY: gates gates_netlists gates_netlist
+
+# Netlist of one unit with the synthesis script, without the static timing
+gates_netlist: $(SYN_OUT)/lib/.done
+	@echo "gates: yosys on $(SYN_TOP), log in $(SYN_OUT)/yosys.log"
+	@$(SYN_ENV) $(TIME) -f "%e %M" -o $(SYN_OUT)/yosys.time \
+	  $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.ys.tcl
+	@read seconds kilobytes < $(SYN_OUT)/yosys.time; \
+	  cells=$$(awk '$$NF == "cells" {n=$$1} END {print n}' $(SYN_OUT)/cells.txt); \
+	  echo "gates: $(SYN_TOP) $$cells cells, $$seconds s, $$((kilobytes / 1024)) MB"
+
+gates_netlists:
+	@set -e; for unit in $(GATES_UNITS); do \
+	  if [ -f $(GATES_NETS)/$$unit/$$unit.v ]; then echo "gates: netlist of $$unit present"; continue; fi; \
+	  $(MAKE) --no-print-directory SYN_TOP=$$unit SYN_FILELIST=rtl/$$unit.f SYN_OUT=$(GATES_NETS)/$$unit gates_netlist; \
+	done
+
+# Combinational cell models of the PDK, read where they lie, without their unused primitives and time scales
+GATES_CELL_DIR    ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATES_CELL_MODELS := $(addprefix $(GATES_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
+                       OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
+GATES_NETLISTS     = $(foreach unit,$(GATES_UNITS),$(GATES_NETS)/$(unit)/$(unit).v)
+GATES_MODELS      := dv/gates/olt_gates_cells.v dv/gates/olt_gates_macros.v
+
+# Rebuild when the list of units changes
+ifneq ($(findstring gates,$(MAKECMDGOALS)),)
+$(shell mkdir -p $(GATES_OUT) && (echo '$(GATES_UNITS)' | cmp -s - $(GATES_OUT)/units || echo '$(GATES_UNITS)' > $(GATES_OUT)/units))
+endif
+
+$(GATES_OUT)/asap7_cells.v: $(GATES_CELL_MODELS)
+	@mkdir -p $(GATES_OUT)
+	@for f in $^; do test -f $$f || { echo "gates: cell models not found in $$f" >&2; exit 1; }; done
+	@awk '/^primitive/ {skip = 1} !skip && !/^`timescale/ {print} /^endprimitive/ {skip = 0}' $^ > $@
+
+# File list of the design with the units in GATES_UNITS taken from their netlists
+$(GATES_OUT)/olt_gates.f: $(GATES_OUT)/units rtl/olt.f $(foreach unit,$(GATES_UNITS),rtl/$(unit).f) $(GATES_OUT)/asap7_cells.v
+	@python3 dv/gates/gates_filelist.py --units "$(GATES_UNITS)" --netlists $(GATES_NETS) \
+	  --cells $(GATES_OUT)/asap7_cells.v $(GATES_MODELS) > $@
+
+# Top-level harness on the netlists
+GATES_SIM    := $(GATES_OUT)/olt_sim
+GATES_VFLAGS := $(subst -Mdir $(SIM_DIR)/obj,-Mdir $(GATES_OUT)/obj,$(SIM_VFLAGS)) -Wno-SPECIFYIGN
+
+$(GATES_SIM): $(GATES_OUT)/olt_gates.f $(GATES_NETLISTS) $(GATES_MODELS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) \
+              $(MODEL_HDRS) dv/tb/tb_top.sv $(RTL_SRCS)
+	@echo "gates: verilating olt_top with the netlists of $(GATES_UNITS)"
+	@$(TIME) -f "%e %M" -o $(GATES_OUT)/verilator.time $(VERILATOR) $(GATES_VFLAGS) -f $(GATES_OUT)/olt_gates.f \
+	  dv/tb/tb_top.sv $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(GATES_OUT)/verilator.log 2>&1 || \
+	  { tail -n 40 $(GATES_OUT)/verilator.log; exit 1; }
+	@cp $(GATES_OUT)/obj/olt_sim $@
+	@read seconds kilobytes < $(GATES_OUT)/verilator.time; \
+	  echo "gates: harness built in $$seconds s, $$((kilobytes / 1024)) MB"
+
+# Reset from an unknown state in Icarus, with the rest of the design written out as plain Verilog by Yosys
+IVERILOG ?= iverilog
+VVP      ?= vvp
+
+$(GATES_OUT)/olt_top_rtl.v: $(GATES_OUT)/units $(RTL_SRCS) dv/gates/olt_gates_rtl.tcl $(GATES_NETLISTS)
+	@echo "gates: yosys writes olt_top without $(GATES_UNITS)"
+	@GATES_UNITS="$(GATES_UNITS)" GATES_NETS=$(GATES_NETS) GATES_OUT=$(GATES_OUT) $(TIME) -f "%e %M" -o $(GATES_OUT)/rtl.time \
+	  $(YOSYS) -q -l $(GATES_OUT)/rtl.log -c dv/gates/olt_gates_rtl.tcl
+
+$(GATES_OUT)/gates_reset.vvp: dv/gates/tb_gates_reset.v $(GATES_OUT)/olt_top_rtl.v $(GATES_NETLISTS) \
+                              $(GATES_OUT)/asap7_cells.v $(GATES_MODELS)
+	@echo "gates: icarus on the netlists of $(GATES_UNITS)"
+	@$(TIME) -f "%e %M" -o $(GATES_OUT)/iverilog.time $(IVERILOG) -g2012 -o $@ -s tb_gates_reset $^ \
+	  > $(GATES_OUT)/iverilog.log 2>&1 || { tail -n 40 $(GATES_OUT)/iverilog.log; exit 1; }
+
+.PHONY: gates_reset gates_track
+
+gates_reset: $(GATES_OUT)/gates_reset.vvp
+	@$(TIME) -f "%e %M" -o $(GATES_OUT)/vvp.time $(VVP) -n $< | tee $(GATES_OUT)/gates_reset.log
+	@grep -q "^gates_reset: pass" $(GATES_OUT)/gates_reset.log
+	@read seconds kilobytes < $(GATES_OUT)/vvp.time; \
+	  echo "gates: reset run took $$seconds s, $$((kilobytes / 1024)) MB"
+
+gates_track: $(GATES_SIM)
+	@echo "gates: top_track seed $(GATES_SEED) on the netlists of $(GATES_UNITS)"
+	@$(TIME) -f "%e %M" -o $(GATES_OUT)/track.time $(GATES_SIM) --test top_track --seed $(GATES_SEED) \
+	  | tee $(GATES_OUT)/top_track.log; test $${PIPESTATUS[0]} -eq 0
+	@read seconds kilobytes < $(GATES_OUT)/track.time; \
+	  echo "gates: top_track took $$seconds s, $$((kilobytes / 1024)) MB"
+
+gates:
+	@$(MAKE) --no-print-directory gates_netlists
+	@$(MAKE) --no-print-directory gates_reset
+	@$(MAKE) --no-print-directory gates_track
