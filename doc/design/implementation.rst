@@ -568,6 +568,152 @@ cover both corners. With it the hold repair after clock tree synthesis found
 and the reset, and stopped at the resizer's buffer limit (3,773 buffers), so
 the range is not used.
 
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The synthesized units are simulated in place of their RTL in two runs, which
+are not part of CI. You start both with::
+
+   make gates
+   make gates GATES_UNITS="olt_regs olt_time" GATES_OUT=build/gates_small
+
+``make gates_netlists`` synthesizes every unit in ``GATES_UNITS`` alone with
+``syn/synth.ys.tcl``, exactly as ``make synth SYN_TOP=<unit>`` does but
+without the static timing, into ``$(GATES_NETS)/<unit>/<unit>.v`` (by
+default ``GATES_NETS`` is ``GATES_OUT``, which is ``$(BUILD)/gates``). A
+netlist that is already there is reused. The default list holds
+``olt_regs``, ``olt_time``, ``olt_dfe``, ``olt_codemem``, ``olt_dma`` and
+``olt_loop``. ``olt_ctx`` and ``olt_acq`` stay RTL (see below). Both ``olt_dfe``
+instances use the one netlist.
+
+The combinational cells are simulated with the PDK's own Verilog models,
+read from ``$(FLOW_HOME)/platforms/asap7/verilog/stdcell`` at run time. The
+build drops their user-defined primitives and time scales, which no
+combinational cell uses. The sequential cells, the clock gates and the
+``fakeram7`` and ``fakeregfile`` macros have models of their own in
+``dv/gates``, because the PDK's sequential models are built from primitives
+that Verilator does not take and on delayed signals that only an SDF
+annotation drives, and because the PDK's macro models OR the written word into
+the old one. The macro models read before write, drive an unknown word in a
+cycle without a read, and lose every word on an unknown enable or address.
+A flop with an unknown reset or set goes unknown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Run
+   * - ``make gates_reset``
+     - Icarus, from an unknown state. ``tb_gates_reset`` holds ``rst_ni``
+       low for 16 cycles with the clock running and releases it, then checks
+       in each of the next 400 cycles that ``pready_o``, ``pslverr_o``,
+       ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``,
+       ``m_axi_arvalid_o``, ``m_axi_rready_o``, ``irq_o`` and ``pps_o`` are 0
+       or 1. It reads one register in the middle of the window. Nothing is
+       given an initial value, so every flop and RAM word starts unknown.
+   * - ``make gates_track``
+     - The Verilator harness of ``make test`` with the netlists in place of
+       the RTL units, running ``top_track`` with seed 3 (``GATES_SEED``).
+       The checks are those of the RTL run: every dump and measurement record
+       bit-exact against the model, the dump-to-update latency and the
+       measured code phase.
+
+Icarus does not read the SystemVerilog of the RTL units, so
+``dv/gates/olt_gates_rtl.tcl`` reads the whole design with Yosys as the
+simulators see it (without the ASAP7 macros and cells), runs ``proc``, points
+the replaced units at their netlists and writes the rest as plain Verilog
+(``olt_top_rtl.v``). The RTL units in the Icarus run are therefore this
+word-level form of ``olt_ctx``, ``olt_acq`` and the top-level glue, with
+their flops and arrays starting unknown as well. For Verilator,
+``dv/gates/gates_filelist.py`` writes ``rtl/olt.f`` without the files of the
+replaced units and adds the netlists and models. The harness reads the merge
+probe ``u_dut.u_ctx.merge_probe`` through the hierarchy. That signal exists
+only while ``olt_ctx`` is RTL, which is one reason why the unit stays RTL in
+``gates_track``.
+
+The figures below come from ``make gates_netlists``, ``make gates_track``
+and ``make gates_reset`` on the default list, on a shared machine with a load
+average near 19. Cells count the macros, one cell each.
+
+.. list-table:: Netlists, ``make gates_netlists``
+   :header-rows: 1
+   :widths: 22 14 12 28 12 12
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Yosys (s)
+     - Peak (MB)
+   * - ``olt_regs``
+     - 968
+     - 69
+     - none
+     - 2.8
+     - 97
+   * - ``olt_time``
+     - 8,030
+     - 1,386
+     - none
+     - 11.0
+     - 114
+   * - ``olt_dfe``
+     - 18,702
+     - 2,093
+     - none
+     - 23.4
+     - 169
+   * - ``olt_codemem``
+     - 2,080
+     - 352
+     - 8 ``fakeram7_2048x39``
+     - 3.7
+     - 101
+   * - ``olt_dma``
+     - 13,097
+     - 2,760
+     - 1 ``fakeram7_256x256``
+     - 11.3
+     - 127
+   * - ``olt_loop``
+     - 69,417
+     - 26,890
+     - 6 ``fakeram7_128x64``, 12 ``fakeregfile_128x64``
+     - 108.6
+     - 535
+   * - ``olt_ctx``, with ``GATES_UNITS=olt_ctx`` and not simulated
+     - 541,244
+     - 139,887
+     - 30 ``fakeram7_64x256``, 32 ``fakeregfile_32x46``
+     - 594.2
+     - 1,220
+
+``make gates_track`` passed. ``top_track`` with seed 3 ran 1,456,354 cycles,
+matched 3 dump records and 1 measurement record against the model, saw a
+worst dump-to-update latency of 7 frames and a code error of -0.0001 chips
+at the epoch. Its output is identical, line for line, to that of the RTL
+harness (``make sim``, then ``build/olt_sim --test top_track --seed 3``)
+on the same sources, apart from the speed line. The harness took 1,506 s to
+build with a peak of 2.4 GB and the run took 479.5 s (3,037 cycles per
+second). The RTL harness ran the same test in 71.1 s on the same machine.
+
+``make gates_reset`` has not produced a result. The Yosys step wrote
+``olt_top_rtl.v`` in 120 s with a peak of 1.1 GB, but Icarus was still
+compiling the bench after 30 minutes (3.3 GB), first in its net connection
+and then in its signal lookup, which grow with the size of a net and of a
+scope. ``olt_loop`` alone, with nothing else, took 4.3 minutes to compile.
+The reset check from an unknown state is therefore not yet met.
+
+``olt_acq`` was not synthesized for this run, because it takes about an hour
+and 6.6 GB alone. ``olt_ctx`` was synthesized but not simulated. Its
+netlist has no ``merge_probe`` for the harness to read, and in Icarus the
+elaboration time grows with the number of flops on one clock net, so the
+run with its 139,887 flops did not fit the time available. The full-design
+netlist of ``make synth`` was not simulated either. No timing was simulated
+(no SDF), so the runs check the function of the mapped logic, the flop
+mapping and the reset, and not its delays.
+
 Mutation testing
 ~~~~~~~~~~~~~~~~
 
