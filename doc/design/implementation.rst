@@ -698,18 +698,20 @@ on the same sources, apart from the speed line. The harness took 1,506 s to
 build with a peak of 2.4 GB and the run took 479.5 s (3,037 cycles per
 second). The RTL harness ran the same test in 71.1 s on the same machine.
 
-``make gates_reset`` has not produced a result. The Yosys step wrote
-``olt_top_rtl.v`` in 120 s with a peak of 1.1 GB, but Icarus was still
-compiling the bench after 30 minutes (3.3 GB), first in its net connection
-and then in its signal lookup, which grow with the size of a net and of a
-scope. ``olt_loop`` alone, with nothing else, took 4.3 minutes to compile.
-The reset check from an unknown state is therefore not yet met.
+``make gates_reset`` passed. Every one of the nine control outputs was 0 or
+1 in each of the 400 cycles after reset (3,600 checks), and the register read
+in the middle of the window returned the block's identifier (0x4F4C5401).
+Yosys wrote ``olt_top_rtl.v`` in 120 s with a peak of 1.1 GB. Icarus took
+1,984 s and 3.4 GB to compile the bench, most of it in its net connection
+and signal lookup, which grow with the size of a net and of a scope
+(``olt_loop`` alone takes about 4 minutes). The run itself took 30.7 s and
+1.0 GB. The check was also run once by hand against a stand-in ``olt_top``
+that left ``irq_o`` unknown, and it failed on all 400 cycles.
 
 ``olt_acq`` was not synthesized for this run, because it takes about an hour
 and 6.6 GB alone. ``olt_ctx`` was synthesized but not simulated. Its
-netlist has no ``merge_probe`` for the harness to read, and in Icarus the
-elaboration time grows with the number of flops on one clock net, so the
-run with its 139,887 flops did not fit the time available. The full-design
+netlist has no ``merge_probe`` for the harness to read, and an Icarus
+compile with its 541,244 cells did not fit the time available. The full-design
 netlist of ``make synth`` was not simulated either. No timing was simulated
 (no SDF), so the runs check the function of the mapped logic, the flop
 mapping and the reset, and not its delays.
