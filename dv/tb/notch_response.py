@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Notch response of top-level coefficient readings against the specification's limits."""
 
-import sys
+import argparse
 from collections import defaultdict
+import sys
 
 import numpy as np
 from scipy import signal
@@ -22,13 +23,24 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+def section_list(text):
+    sections = []
+    for item in text.split(","):
+        band, section = item.split(":")
+        sections.append((int(band), int(section)))
+    return sorted(sections)
+
+
 def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: notch_response.py READINGS")
+    parser = argparse.ArgumentParser()
+    parser.add_argument("readings")
+    parser.add_argument("--sections", type=section_list, default=[(0, 0), (0, 1), (1, 0), (1, 1)],
+                        help="band:section pairs that must have readings, comma separated")
+    args = parser.parse_args()
 
     # Group the readings by band and section
     groups = defaultdict(list)
-    with open(sys.argv[1]) as handle:
+    with open(args.readings) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
             if len(fields) != 7:
@@ -36,8 +48,8 @@ def main():
             band, section, _, rho_shift = (int(field) for field in fields[:4])
             coef, phase, tone = int(fields[4], 16), int(fields[5], 16), float(fields[6])
             groups[(band, section)].append((rho_shift, coef, phase, tone))
-    if sorted(groups) != [(0, 0), (0, 1), (1, 0), (1, 1)]:
-        sys.exit(f"notch_response: readings of {sorted(groups)}, expected both sections of both bands")
+    if sorted(groups) != args.sections:
+        sys.exit(f"notch_response: readings of {sorted(groups)}, expected {args.sections}")
 
     ok = True
     for (band, section), reads in sorted(groups.items()):

@@ -8,12 +8,14 @@
 #include <cstdlib>
 #include <string>
 #include <random>
+#include <set>
 
 #include "regmap.h"
 #include "tests.h"
 
 using namespace regmap;
 using olt_model::Descriptor;
+using olt_model::SatelliteConfig;
 using olt_model::DumpRecord;
 
 namespace {
@@ -240,6 +242,269 @@ void test_notch_sections(Harness& harness, const RunOptions& options) {
   std::remove(path);
 }
 
+// Jammer on band 1: two CWs, one per notch section with both adapting at once, pulses and the blanker, with
+// tracking channels on band 1. Coefficients are checked by SciPy, and the frozen state and every dump against
+// the model.
+constexpr uint32_t kBlankHoldoff = 0x14;
+constexpr uint32_t kAidRatioL5 = 36472;
+
+double phase_hz(uint32_t phase) { return double(int32_t(phase << 8) >> 8) * 40e6 / 16777216.0; }
+
+uint32_t phase_word(double hz) { return uint32_t(std::lround(hz * 16777216.0 / 40e6)) & 0xFFFFFF; }
+
+void test_jammer_band1(Harness& harness, const RunOptions& options) {
+  const int band = 1;
+  const uint32_t base = 0x300 + 0x100 * band;
+  const int count = 3;
+  const double ms = 5.0;
+
+  // CWs of amplitude 3 input steps in noise of 1.5 steps per component, as the specification's limits assume
+  olt_model::GeneratorConfig config;
+  config.seed = options.seed;
+  config.scale = 1.5;
+  harness.generator = olt_model::SignalGenerator(config);
+  const double tone_hz[2] = {2.3e6, -3.1e6 - 0.2e6 * double(options.seed % 4)};
+  const double start_hz[2] = {1.0e6, -1.0e6};
+  for (int k = 0; k < 2; k++) {
+    olt_model::CwTone tone;
+    tone.band = band;
+    tone.offset_hz = tone_hz[k];
+    tone.power_db = 20.0 * std::log10(2.0);
+    harness.generator.add_cw(tone);
+  }
+  olt_model::PulseConfig pulse;
+  pulse.band = band;
+  pulse.duty = 0.05;
+  harness.generator.add_pulse(pulse);
+
+  // 10.23 Mcps memory codes of one period per millisecond
+  std::mt19937_64 rng(options.seed);
+  std::vector<int> sats;
+  for (int k = 0; k < count; k++) {
+    SatelliteConfig sat;
+    sat.id = 40 + k;
+    sat.band = band;
+    sat.kind = olt_model::CodeKind::kMemory;
+    sat.code_len = 10230;
+    sat.chip_rate = 10.23e6;
+    sat.memory_seed = 40 + k + 10 * options.seed;
+    sat.cn0_dbhz = 47.0 + k;
+    sat.doppler_hz = -1800.0 + 1900.0 * k;
+    sat.code_phase_chips = std::uniform_real_distribution<double>(0.0, 10230.0)(rng);
+    sat.carrier_phase_cycles = std::uniform_real_distribution<double>(0.0, 1.0)(rng);
+    sats.push_back(harness.generator.add_satellite(sat));
+  }
+  harness.log.info("band 1: CWs at %.0f Hz and %.0f Hz, pulses with duty %.3f every %llu samples", tone_hz[0],
+                   tone_hz[1], pulse.duty, (unsigned long long)pulse.period_samples);
+
+  bring_up(harness);
+  for (int k = 0; k < count; k++) harness.load_memory_code(k, harness.generator.primary_code(sats[k]));
+  harness.enable_time_base();
+
+  // Each section starts on the side of its own tone, then both adapt together
+  for (int k = 0; k < 2; k++) {
+    harness.write_front_end(band, kNotchPhase[k], phase_word(start_hz[k]));
+    harness.write_front_end(band, kNotchStep[k], kStep);
+  }
+  for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchCtrl[k], 3u | kRhoShift << 8);
+  harness.write_front_end(band, kBlankHoldoff, 4);
+  harness.write_front_end(band, kBlankCtrl, 1u | 768u << 16);
+  uint64_t enabled = harness.current_frame();
+  harness.log.info("sections adapting from %.0f Hz and %.0f Hz at frame %llu", start_hz[0], start_hz[1],
+                   (unsigned long long)enabled);
+
+  // Channels on band 1 with both loops in hardware
+  uint64_t start = harness.current_frame() + 2000;
+  uint64_t frames = uint64_t(ms * kFramesPerMs);
+  uint64_t epoch = start + frames * 9 / 10;
+  harness.set_epoch(epoch, 400000);
+  for (int k = 0; k < count; k++) {
+    Descriptor desc = harness.generator.descriptor_for(sats[k], start, k);
+    desc.start.start_at_count = true;
+    desc.update.int_len = 1;
+    desc.update.loop = default_loop_config();
+    desc.update.loop.aid_ratio = kAidRatioL5;
+    desc.update.loop.lock_count = 4;
+    desc.update.loop.cn0_window = 4;
+    harness.write_descriptor(k, desc);
+    expect_true(harness, harness.go(k), "go refused");
+  }
+
+  char path[] = "/tmp/olt_jammer_XXXXXX";
+  int fd = mkstemp(path);
+  FILE* reads = fd >= 0 ? fdopen(fd, "w") : nullptr;
+  if (!reads) {
+    harness.log.error("cannot open a file for the notch readings");
+    return;
+  }
+
+  // Sixteen readings of both sections 1,000 samples apart from 48,000 samples after the enable on
+  std::printf("\n%10s %16s %16s\n", "frame", "section 0 (Hz)", "section 1 (Hz)");
+  for (int read = 0; read < 16; read++) {
+    harness.run_frames(enabled + 48000 + 1000 * read - harness.current_frame());
+    double hz[2];
+    for (int k = 0; k < 2; k++) {
+      uint32_t coef = harness.apb.read(base + kNotchCoef[k]);
+      uint32_t phase = harness.apb.read(base + kNotchPhase[k]);
+      hz[k] = phase_hz(phase);
+      std::fprintf(reads, "%d %d %d %u 0x%08x 0x%06x %.1f\n", band, k, read, kRhoShift, coef, phase, tone_hz[k]);
+    }
+    std::printf("%10llu %16.0f %16.0f\n", (unsigned long long)harness.current_frame(), hz[0], hz[1]);
+  }
+  std::fclose(reads);
+  harness.run_frames(start + frames - harness.current_frame());
+
+  // Freeze both sections and the blank counter, then compare them with the model
+  for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchCtrl[k], 1u | kRhoShift << 8);
+  harness.write_front_end(band, kBlankCtrl, 768u << 16);
+  uint64_t frozen = harness.current_frame();
+  harness.settle_and_check();
+  const olt_model::FrontEnd& model = harness.front_end[band];
+  for (int k = 0; k < 2; k++) {
+    uint32_t phase = harness.apb.read(base + kNotchPhase[k]);
+    uint32_t coef = harness.apb.read(base + kNotchCoef[k]);
+    std::printf("section %d frozen at %.0f Hz (CW %.0f Hz), model phase 0x%06x\n", k, phase_hz(phase), tone_hz[k],
+                model.read_reg(kNotchPhase[k]));
+    char what[48];
+    std::snprintf(what, sizeof what, "band 1 NOTCH%d_PHASE", k);
+    expect_eq(harness, phase, model.read_reg(kNotchPhase[k]), what);
+    std::snprintf(what, sizeof what, "band 1 NOTCH%d_COEF", k);
+    expect_eq(harness, coef, model.read_reg(kNotchCoef[k]), what);
+  }
+  uint32_t blanked = harness.apb.read(base + kBlankCount);
+  expect_eq(harness, blanked, model.read_reg(kBlankCount), "band 1 BLANK_COUNT");
+  uint64_t pulse_samples = 0;
+  for (uint64_t n = enabled; n < frozen; n++) pulse_samples += harness.generator.pulse_active(band, n);
+  std::printf("%u samples blanked, %llu pulse samples\n", blanked, (unsigned long long)pulse_samples);
+  if (blanked < 0.9 * pulse_samples) harness.log.error("fewer samples blanked than 90 %% of the pulse samples");
+  expect_eq(harness, harness.apb.read(0x300 + kBlankCount), 0, "band 0 BLANK_COUNT");
+
+  // Channels on their signals at the epoch
+  const olt_model::MeasRecord* record = harness.matched_meas.empty() ? nullptr : &harness.matched_meas.front();
+  if (!record) harness.log.error("no measurement record matched");
+  std::printf("\n%4s %11s %9s %5s\n", "ch", "code err", "carr err", "lock");
+  for (int k = 0; record && k < count; k++) {
+    const olt_model::MeasEntry& entry = record->entries[k];
+    auto truth = harness.generator.code_phase(sats[k], record->header.count);
+    double code_error = entry.chip + entry.code_frac / 4294967296.0 - (truth.chip + truth.fraction);
+    code_error -= 10230.0 * std::round(code_error / 10230.0);
+    double nco = entry.carr_cycles + (double(entry.carr_phase) - double(harness.shadow[k].start.start_phase)) / 4294967296.0;
+    double carrier_error = nco - (harness.generator.carrier_phase(sats[k], record->header.count) -
+                                  harness.generator.carrier_phase(sats[k], start));
+    carrier_error -= std::round(carrier_error);
+    int lock = entry.lock.phase * 4 + entry.lock.freq * 2 + entry.lock.code;
+    std::printf("%4d %11.4f %9.3f %5d\n", k, code_error, carrier_error, lock);
+    if (!entry.valid || std::fabs(code_error) > 0.1 || std::fabs(carrier_error) > 0.1) {
+      harness.log.error("channel %d lost its signal under interference", k);
+    }
+    if (!entry.lock.phase || !entry.lock.code) harness.log.error("channel %d without phase and code lock", k);
+  }
+  std::printf("%llu dump records matched\n", (unsigned long long)harness.dump_matches);
+  if (harness.dump_matches < uint64_t(count) * uint64_t(ms - 1)) harness.log.error("too few dump records matched");
+
+  // Response of both sections at their own tones against the specification's limits, computed by SciPy
+  const char* root = std::getenv("OLT_ROOT");
+  std::string command = std::string("python3 ") + (root ? root : ".") + "/dv/tb/notch_response.py --sections 1:0,1:1 " + path;
+  std::printf("running %s\n", command.c_str());
+  std::fflush(stdout);
+  int status = std::system(command.c_str());
+  if (status != 0) harness.log.error("notch response check failed (exit status %d)", status);
+  std::remove(path);
+}
+
+// Doubled strobes on both bands. The second strobe of a frame is dropped and counted as a slip, so the
+// histograms and dumps must equal the model's, which sees each frame's first sample only.
+void test_strobe_doubled(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  harness.apb.write(kIrqStatus, kIrqAll);
+
+  // One C/A channel on band 0 and one 1,023-chip memory code on band 1
+  int sat0 = add_ca(harness, 9, -1300.0, 47.0, rng);
+  SatelliteConfig config;
+  config.id = 33;
+  config.band = 1;
+  config.kind = olt_model::CodeKind::kMemory;
+  config.code_len = 1023;
+  config.chip_rate = 1.023e6;
+  config.memory_seed = 33 + options.seed;
+  config.cn0_dbhz = 48.0;
+  config.doppler_hz = 700.0;
+  config.code_phase_chips = double(rng() % 1023000) / 1000.0;
+  int sat1 = harness.generator.add_satellite(config);
+  harness.load_memory_code(5, harness.generator.primary_code(sat1));
+  harness.enable_time_base();
+
+  uint64_t start = harness.current_frame() + 600;
+  for (int k = 0; k < 2; k++) {
+    Descriptor desc = harness.generator.descriptor_for(k == 0 ? sat0 : sat1, start, 5);
+    desc.start.start_at_count = true;
+    desc.update.int_len = 1;
+    desc.update.spacing = 10;
+    desc.update.loop = default_loop_config();
+    harness.write_descriptor(k, desc);
+    expect_true(harness, harness.go(k), "go refused");
+  }
+  std::vector<uint64_t> dumps = predict_dumps(start, harness.shadow[0].start.start_chip,
+                                              harness.shadow[0].start.start_frac, harness.shadow[0].update.code_rate,
+                                              1023, 0, 1, 2);
+  harness.write_front_end(0, kHistCtrl, 1);
+  harness.write_front_end(1, kHistCtrl, 1);
+  uint64_t enabled = harness.current_frame();
+
+  // Double strobes across the first histogram window and the first integrations, one band-0 strobe on the
+  // first dump's last sample and some frames on both bands
+  std::set<uint64_t> frames[2];
+  for (int k = 0; k < 60; k++) frames[0].insert(enabled + 1000 + 397 * k);
+  for (int k = 0; k < 25; k++) frames[1].insert(enabled + 1500 + 911 * k);
+  frames[0].insert(dumps[0]);
+  for (int k = 0; k < 3; k++) frames[1].insert(enabled + 1000 + 397 * 10 * k);
+  for (int band = 0; band < 2; band++) {
+    for (uint64_t frame : frames[band]) harness.source.doubled.insert({band, frame});
+  }
+  harness.log.info("%zu band-0 and %zu band-1 strobes doubled, first dump at %llu", frames[0].size(), frames[1].size(),
+                   (unsigned long long)dumps[0]);
+
+  // Histograms of the first window, read in the middle of the second
+  harness.run_frames(enabled + 60000 - harness.current_frame());
+  std::array<std::array<uint32_t, 8>, 2> bins;
+  std::array<uint32_t, 2> seq;
+  for (int band = 0; band < 2; band++) {
+    uint32_t base = 0x300 + 0x100 * band;
+    seq[band] = harness.apb.read(base + kHistSeq);
+    for (int b = 0; b < 8; b++) bins[band][b] = harness.apb.read(base + kHistBin + 4 * b);
+  }
+  harness.run_frames(harness.model_lag + 200);
+  for (int band = 0; band < 2; band++) {
+    const olt_model::FrontEnd& model = harness.front_end[band];
+    uint32_t total = 0;
+    for (int b = 0; b < 8; b++) total += (bins[band][b] & 0xFFFF) + (bins[band][b] >> 16);
+    std::printf("band %d: HIST_SEQ %u, model %u, %u components counted\n", band, seq[band], model.read_reg(kHistSeq),
+                total);
+    expect_eq(harness, seq[band], model.read_reg(kHistSeq), "HIST_SEQ");
+    for (int b = 0; b < 8; b++) {
+      char what[48];
+      std::snprintf(what, sizeof what, "band %d HIST_BIN%d", band, b);
+      expect_eq(harness, bins[band][b], model.read_reg(kHistBin + 4 * b), what);
+    }
+  }
+
+  // One slip per doubled frame and band
+  uint32_t slips = harness.apb.read(kSlipCount);
+  std::printf("SLIP_COUNT 0x%08x, %zu and %zu doubled frames\n", slips, frames[0].size(), frames[1].size());
+  expect_eq(harness, slips & 0xFFFF, frames[0].size(), "band-0 slip count");
+  expect_eq(harness, slips >> 16, frames[1].size(), "band-1 slip count");
+  expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqSlip, kIrqSlip, "IRQ_STATUS SLIP");
+
+  // Dumps of both channels against the model
+  harness.run_frames(start + 3 * kFramesPerMs - harness.current_frame());
+  harness.settle_and_check();
+  std::printf("%zu and %zu dump records matched\n", harness.matched_dumps[0].size(), harness.matched_dumps[1].size());
+  if (harness.matched_dumps[0].size() < 2 || harness.matched_dumps[1].size() < 2) {
+    harness.log.error("fewer than two dump records matched on a channel");
+  }
+}
+
 }  // namespace
 
 void register_frontend_tests(std::vector<TestCase>& tests) {
@@ -247,5 +512,9 @@ void register_frontend_tests(std::vector<TestCase>& tests) {
                    "blanker over one whole integration, zero-power record against the model"});
   tests.push_back({"top_notch", 2500000, test_notch_sections,
                    "both notch sections on both bands, SciPy response check and frozen state against the model"});
+  tests.push_back({"top_jammer_band1", 3500000, test_jammer_band1,
+                   "two CWs, pulses and tracking on band 1, both notch sections adapting, against SciPy and the model"});
+  tests.push_back({"top_strobe_doubled", 2000000, test_strobe_doubled,
+                   "doubled strobes on both bands: slips counted, histograms and dumps against the model"});
   tests.push_back({"top_histogram", 2000000, test_histogram, "front-end histogram windows of both bands against the model"});
 }
