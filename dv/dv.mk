@@ -114,3 +114,16 @@ $(NOTCH_LOSS_BIN): dv/scripts/notch_loss.cpp $(MODEL_LIB)
 .PHONY: notch_loss
 notch_loss: $(NOTCH_LOSS_BIN)
 	python3 dv/scripts/notch_loss.py --tool $(NOTCH_LOSS_BIN) --seed $(SEED)
+
+# Cold C/A searches through the model's front end and acquisition grid, without the design. TRIALS seeds from SEED,
+# with REQ_THRESH, if set, written before the searches.
+TRIALS ?= 20
+ACQ_FRONT_BIN := $(SIM_DIR)/acq_front_trials
+
+$(ACQ_FRONT_BIN): dv/scripts/acq_front_trials.cpp $(MODEL_LIB)
+	@mkdir -p $(SIM_DIR)
+	g++ -O2 -std=c++17 -Idv/model -o $@ dv/scripts/acq_front_trials.cpp $(MODEL_LIB)
+
+.PHONY: acq_front_trials
+acq_front_trials: $(ACQ_FRONT_BIN)
+	$(ACQ_FRONT_BIN) --first $(SEED) --trials $(TRIALS) $(if $(REQ_THRESH),--thresh $(REQ_THRESH))

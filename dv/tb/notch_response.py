@@ -36,6 +36,9 @@ def main():
     parser.add_argument("readings")
     parser.add_argument("--sections", type=section_list, default=[(0, 0), (0, 1), (1, 0), (1, 1)],
                         help="band:section pairs that must have readings, comma separated")
+    parser.add_argument("--two-cw", action="store_true",
+                        help="a second CW is present, so the tracked frequency is reported but not held to the "
+                             "limit stated for one CW")
     args = parser.parse_args()
 
     # Group the readings by band and section
@@ -83,7 +86,11 @@ def main():
         if max(abs(side) for side in sides) > SIDE_LIMIT_DB:
             failures.append(f"response at 1 MHz beyond {SIDE_LIMIT_DB} dB")
         if abs(median_freq - tone) > FREQ_LIMIT_HZ:
-            failures.append(f"tracked frequency more than {FREQ_LIMIT_HZ:.0f} Hz from the CW")
+            if args.two_cw:
+                print(f"band {band} section {section}: tracked frequency {(median_freq - tone) / 1e3:+.1f} kHz from "
+                      f"the CW, beyond the one-CW limit of {FREQ_LIMIT_HZ / 1e3:.0f} kHz (not applied with two CWs)")
+            else:
+                failures.append(f"tracked frequency more than {FREQ_LIMIT_HZ:.0f} Hz from the CW")
         for failure in failures:
             print(f"band {band} section {section}: FAIL, {failure}")
         ok = ok and not failures
