@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Notch response of top-level coefficient readings against the specification's limits."""
 
-import sys
+import argparse
 from collections import defaultdict
+import sys
 
 import numpy as np
 from scipy import signal
@@ -22,13 +23,27 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+def section_list(text):
+    sections = []
+    for item in text.split(","):
+        band, section = item.split(":")
+        sections.append((int(band), int(section)))
+    return sorted(sections)
+
+
 def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: notch_response.py READINGS")
+    parser = argparse.ArgumentParser()
+    parser.add_argument("readings")
+    parser.add_argument("--sections", type=section_list, default=[(0, 0), (0, 1), (1, 0), (1, 1)],
+                        help="band:section pairs that must have readings, comma separated")
+    parser.add_argument("--two-cw", action="store_true",
+                        help="a second CW is present, so the tracked frequency is reported but not held to the "
+                             "limit stated for one CW")
+    args = parser.parse_args()
 
     # Group the readings by band and section
     groups = defaultdict(list)
-    with open(sys.argv[1]) as handle:
+    with open(args.readings) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
             if len(fields) != 7:
@@ -36,8 +51,8 @@ def main():
             band, section, _, rho_shift = (int(field) for field in fields[:4])
             coef, phase, tone = int(fields[4], 16), int(fields[5], 16), float(fields[6])
             groups[(band, section)].append((rho_shift, coef, phase, tone))
-    if sorted(groups) != [(0, 0), (0, 1), (1, 0), (1, 1)]:
-        sys.exit(f"notch_response: readings of {sorted(groups)}, expected both sections of both bands")
+    if sorted(groups) != args.sections:
+        sys.exit(f"notch_response: readings of {sorted(groups)}, expected {args.sections}")
 
     ok = True
     for (band, section), reads in sorted(groups.items()):
@@ -71,7 +86,11 @@ def main():
         if max(abs(side) for side in sides) > SIDE_LIMIT_DB:
             failures.append(f"response at 1 MHz beyond {SIDE_LIMIT_DB} dB")
         if abs(median_freq - tone) > FREQ_LIMIT_HZ:
-            failures.append(f"tracked frequency more than {FREQ_LIMIT_HZ:.0f} Hz from the CW")
+            if args.two_cw:
+                print(f"band {band} section {section}: tracked frequency {(median_freq - tone) / 1e3:+.1f} kHz from "
+                      f"the CW, beyond the one-CW limit of {FREQ_LIMIT_HZ / 1e3:.0f} kHz (not applied with two CWs)")
+            else:
+                failures.append(f"tracked frequency more than {FREQ_LIMIT_HZ:.0f} Hz from the CW")
         for failure in failures:
             print(f"band {band} section {section}: FAIL, {failure}")
         ok = ok and not failures
