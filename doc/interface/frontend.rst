@@ -188,8 +188,8 @@ interval, for ``SEED`` 1. ``SEED`` 2 gives 7.9 dB ± 0.9 dB and -0.5 dB ±
 
 The gain in the second row does not come from the filter. The section's
 output no longer lies on the input grid, so the requantization thresholds at
-their reset values (one, two and three input steps) act as a different
-quantizer. Set ``ADAPT`` only while a CW is present, or write
+their reset values (a half, one and a half and two and a half input
+steps) act as a different quantizer. Set ``ADAPT`` only while a CW is present, or write
 ``NOTCHk_PHASE`` away from the band centre before you set ``ENABLE``.
 
 Requantization
@@ -204,7 +204,10 @@ the three thresholds ``T1``, ``T2`` and ``T3`` of ``REQ_THRESH``:
    out = -m if v < 0, otherwise m
 
 The output is in -3 to 3, and -4 is never produced. The thresholds need not
-be ordered. A blanked sample is ``(0, 0)`` whatever the thresholds.
+be ordered. A blanked sample is ``(0, 0)`` whatever the thresholds. The
+reset thresholds lie halfway between input codes, so that a DC estimate a
+fraction of a step from zero does not move a code from one level to
+another.
 
 AGC histogram
 ~~~~~~~~~~~~~
@@ -295,8 +298,8 @@ refused and changes nothing.
    * - 0x40
      - ``REQ_THRESH``
      - RW
-     - bits 9:0 ``T1`` (reset 64); bits 19:10 ``T2`` (reset 128); bits
-       29:20 ``T3`` (reset 192), all Q.6
+     - bits 9:0 ``T1`` (reset 32); bits 19:10 ``T2`` (reset 96); bits
+       29:20 ``T3`` (reset 160), all Q.6
    * - 0x50
      - ``HIST_CTRL``
      - RW

@@ -406,7 +406,7 @@ struct FrontEndConfig {
     int step = 64;
   };
   std::array<Notch, 2> notch{};
-  std::array<int, 3> req_thresh{{64, 128, 192}};
+  std::array<int, 3> req_thresh{{32, 96, 160}};
   bool hist_enable = false;
 };
 

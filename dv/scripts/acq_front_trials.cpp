@@ -21,7 +21,7 @@ struct TrialOptions {
   int first = 1;
   int trials = 20;
   double cn0 = 40.0;
-  uint32_t thresh = 64 | 128 << 10 | 192u << 20;
+  uint32_t thresh = 32 | 96 << 10 | 160u << 20;
 };
 
 // Search settings of the top-level cold search

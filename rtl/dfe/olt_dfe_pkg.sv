@@ -71,9 +71,9 @@ package olt_dfe_pkg;
   localparam logic [BlankThreshWidth-1:0] BlankThreshReset = 12'hFFF;
   localparam logic [RhoShiftWidth-1:0] RhoShiftReset = 4'd5;
   localparam logic [StepWidth-1:0] StepReset = 16'd64;
-  localparam logic [ReqThreshWidth-1:0] ReqThresh1Reset = 10'd64;
-  localparam logic [ReqThreshWidth-1:0] ReqThresh2Reset = 10'd128;
-  localparam logic [ReqThreshWidth-1:0] ReqThresh3Reset = 10'd192;
+  localparam logic [ReqThreshWidth-1:0] ReqThresh1Reset = 10'd32;
+  localparam logic [ReqThreshWidth-1:0] ReqThresh2Reset = 10'd96;
+  localparam logic [ReqThreshWidth-1:0] ReqThresh3Reset = 10'd160;
 
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;

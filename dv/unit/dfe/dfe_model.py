@@ -80,7 +80,7 @@ class Dfe:
         self.holdoff_count = 0
         self.blank_count = 0
         self.notch = [Notch(), Notch()]
-        self.thresh = [64, 128, 192]
+        self.thresh = [32, 96, 160]
         self.hist_enable = False
         self.hist_live = [[0] * 8, [0] * 8]
         self.hist_snap = [[0] * 8, [0] * 8]
