@@ -27,7 +27,7 @@ MODEL_TEST(frontend_reset_and_registers) {
   CHECK_EQ(fe.read_reg(0x20), 0x500u);
   CHECK_EQ(fe.read_reg(0x24), 64u);
   CHECK_EQ(fe.read_reg(0x2C), 32767u);
-  CHECK_EQ(fe.read_reg(0x40), 64u | (128u << 10) | (192u << 20));
+  CHECK_EQ(fe.read_reg(0x40), 32u | (96u << 10) | (160u << 20));
   CHECK(!fe.write_reg(0x00, 25u << 8));
   CHECK(!fe.write_reg(0x20, 0));
   CHECK(!fe.write_reg(0x30, 9u << 8));
