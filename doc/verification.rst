@@ -113,6 +113,11 @@ Running
    * - ``make tb_selftest``
      - Checks the APB driver, the AXI memory and the watchdog against C++
        stand-ins, without the design
+   * - ``make acq_front_trials``
+     - Runs ``TRIALS`` cold C/A searches at 40 dB-Hz from seed ``SEED``
+       through the model's front end and acquisition grid, without the
+       design, and counts those within half a chip and 250 Hz of truth
+       (``REQ_THRESH`` overrides the requantizer thresholds)
    * - ``make notch_loss``
      - Measures the correlator SNR loss of an adapting notch section with no
        tone on the model's front end (``dv/scripts/notch_loss.cpp`` and
@@ -731,6 +736,28 @@ the model, so a pass includes that comparison.
        sections 0 and 1) and 43.6, 38.0, 44.7 and 45.1 dB with seed 2 (CW
        at -2.0 MHz on band 1), every depth at least 31.8 dB, response at
        1 MHz -0.04 dB
+   * - ``top_jammer_band1``
+     - Two CWs of 3 steps in noise of 1.5 steps on band 1 (+2.3 MHz and
+       -3.1 MHz less 0.2 MHz times the seed modulo 4), pulses at a 5 % duty,
+       the blanker at ``THRESH`` 768 with a hold-off of 4, both sections
+       adapting at once from +1 MHz and -1 MHz, and three memory-code
+       channels at 10.23 Mcps on band 1. Each section's response from SciPy
+       at its own tone against the depth and 1 MHz limits, frozen phases,
+       coefficients and ``BLANK_COUNT`` against the model, every dump and
+       the measurement record bit for bit, at least 90 % of pulse samples
+       blanked, phase lock and code and carrier error within 0.1 chip and
+       0.1 cycle
+     - CI
+     - Pass, seed 1 (2.44 million cycles). Seeds 2 and 3 also pass. Section
+       0 settles 2.1 to 5.8 kHz below its tone (see ``doc/known_issues.rst``)
+   * - ``top_strobe_doubled``
+     - 61 doubled band-0 strobes and 28 band-1 strobes, among them the last
+       sample of the first dump and frames where both bands double:
+       ``SLIP_COUNT``, ``IRQ_STATUS.SLIP``, both histogram windows and the
+       dumps against the model
+     - CI
+     - Pass, seed 1 (1.46 million cycles, ``SLIP_COUNT`` 0x001C003D). Seed
+       2 also passes.
 
 Scenarios
 ---------

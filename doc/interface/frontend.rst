@@ -169,8 +169,8 @@ end. One GPS C/A signal at 45 dB-Hz and 1,234.5 Hz goes through both paths
 with the same noise, section 0 adapts with ``RHO_SHIFT`` 5 and ``STEP`` 64,
 and the other registers keep their reset values. The figure is the mean over
 10 blocks of 100 prompts of 1 ms, after 20 ms of settling, with its 95 %
-interval, for ``SEED`` 1. ``SEED`` 2 gives 7.9 dB ± 0.9 dB and -0.5 dB ±
-0.2 dB.
+interval, for ``SEED`` 1. ``SEED`` 2 gives 0.9 dB ± 0.1 dB and 0.0 dB ±
+0.03 dB.
 
 .. list-table::
    :header-rows: 1
@@ -180,17 +180,14 @@ interval, for ``SEED`` 1. ``SEED`` 2 gives 7.9 dB ± 0.9 dB and -0.5 dB ±
      - SNR loss
      - Notch frequency during the run
    * - ``P`` = 0 (reset value, 0 Hz)
-     - 8.9 dB ± 0.8 dB
+     - 1.2 dB ± 0.1 dB
      - -0.43 MHz to +0.36 MHz
    * - ``P`` = 0x400000 (+10 MHz)
-     - -0.5 dB ± 0.2 dB
+     - 0.0 dB ± 0.03 dB
      - +9.12 MHz to +10.22 MHz
 
-The gain in the second row does not come from the filter. The section's
-output no longer lies on the input grid, so the requantization thresholds at
-their reset values (a half, one and a half and two and a half input
-steps) act as a different quantizer. Set ``ADAPT`` only while a CW is present, or write
-``NOTCHk_PHASE`` away from the band centre before you set ``ENABLE``.
+Set ``ADAPT`` only while a CW is present, or write ``NOTCHk_PHASE`` away
+from the band centre before you set ``ENABLE``.
 
 Requantization
 ~~~~~~~~~~~~~~
