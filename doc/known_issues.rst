@@ -135,12 +135,15 @@ Tests not run, failing or weak
        1``, truth -234.0 Hz and +1,991.9 Hz) ended so. ``make
        acq_front_trials SEED=1 TRIALS=180`` runs cold searches through the
        model's front end, with every register at its reset value, and
-       found FRONT_FOUND of 180 (phase within half a chip, frequency within
-       250 Hz). ``make acq_trials`` (20 of 20) feeds the engine ideal 3-bit
-       samples and does not include the front end. In single-PRN top-level
-       runs the design matched the model for PRN 3 seeds 1 to 3 and PRN 8
-       seeds 1 to 4, and PRN 8 seed 3 ended with ``DETECT`` clear (peak
-       1.98 times the floor, threshold 2), so it made no hand-off.
+       found 178 of 180 (phase within half a chip, frequency within
+       250 Hz), against 172 of 180 with the earlier reset thresholds of
+       one, two and three input steps. ``make acq_trials`` (20 of 20) feeds
+       the engine ideal 3-bit samples and does not include the front end.
+       In single-PRN top-level runs with the earlier thresholds the design
+       matched the model for PRN 3 seeds 1 to 3 and PRN 8 seeds 1 to 4,
+       and PRN 8 seed 3 ended with ``DETECT`` clear (peak 1.98 times the
+       floor, threshold 2), so it made no hand-off. The top-level runs were
+       not repeated with the new thresholds.
    * - Interference coverage
      - ``top_jammer_band1`` runs two CWs, pulses, the blanker and three
        tracking channels on band 1, with both notch sections adapting at
