@@ -155,7 +155,7 @@ Tests not run, failing or weak
        and read 33 dB-Hz for signals of 47 and 48 dB-Hz, also on the model
        without interference. Both checks were relaxed after the first runs
        of seeds 2 and 3 failed on them, and the design matched the model bit
-       for bit in every run. CI runs seed 1.
+       for bit in every run. CI runs seeds 1 and 2.
    * - Hand-off meeting a start
      - ``top_handoff_go`` runs a hand-off during a stream of ``GO`` writes
        to the same lane, but does not prove that the two met in one cycle.

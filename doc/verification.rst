@@ -748,7 +748,7 @@ the model, so a pass includes that comparison.
        blanked, phase lock and code and carrier error within 0.1 chip and
        0.1 cycle
      - CI
-     - Pass, seed 1 (2.44 million cycles). Seeds 2 and 3 also pass. Section
+     - Pass, seeds 1 and 2 (2.44 million cycles). Seed 3 also passes. Section
        0 settles 2.1 to 5.8 kHz below its tone (see ``doc/known_issues.rst``)
    * - ``top_strobe_doubled``
      - 61 doubled band-0 strobes and 28 band-1 strobes, among them the last
@@ -756,8 +756,8 @@ the model, so a pass includes that comparison.
        ``SLIP_COUNT``, ``IRQ_STATUS.SLIP``, both histogram windows and the
        dumps against the model
      - CI
-     - Pass, seed 1 (1.46 million cycles, ``SLIP_COUNT`` 0x001C003D). Seed
-       2 also passes.
+     - Pass, seeds 1 and 2 (1.46 million cycles, ``SLIP_COUNT`` 0x001C003D
+       with seed 1)
 
 Scenarios
 ---------
