@@ -16,7 +16,31 @@ Missed targets and sizes
    * - Item
      - Reason and best figure
    * - Layout
-     - LAYOUT_TEXT
+     - ``make pnr`` was run on the five small units with
+       ``syn/pnr/constraint.sdc``, whose port timing takes the neighbour's
+       clock 300 ps late at both corners and adds 50 ps of hold uncertainty
+       to every output. Every miss is output hold at the fast corner:
+
+       * ``olt_dma`` (second attempt): every net routed, no DRC violation,
+         setup met at both corners, fast-corner hold -20.09 ps on 133
+         outputs. Timed by hand without the two uncertainty lines, the same
+         layout meets hold with +3.26 ps, which is not a make-target figure.
+       * ``olt_dfe`` (first attempt, from the RTL before the requantizer's
+         reset values changed): 26,390 nets routed, no DRC violation,
+         setup +271.63 ps (slow) and +720.32 ps (fast), hold +59.89 ps
+         (slow) and -11.83 ps on 40 outputs (fast).
+       * ``olt_codemem`` (first attempt): 3,795 nets routed, no DRC
+         violation, setup +562.13 ps and +871.60 ps, hold +69.70 ps (slow)
+         and -57.43 ps on 376 endpoints (fast), the lane response outputs
+         and one macro data pin at -0.24 ps.
+       * ``olt_regs`` and ``olt_time`` (first attempt) stop in clock tree
+         synthesis, where the resizer reaches its buffer limit repairing
+         output hold (about 230 ps on each of the 826 ports of
+         ``olt_regs``).
+
+       ``olt_ctx``, ``olt_loop`` and ``olt_acq`` are over 40,000 cells,
+       their sizes are package constants, and they have no reduced-size
+       configuration, so they were not laid out.
    * - Gate-level simulation
      - ``make gates`` replaces ``olt_regs``, ``olt_time``, ``olt_dfe``,
        ``olt_codemem``, ``olt_dma`` and ``olt_loop`` by their netlists. With

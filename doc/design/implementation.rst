@@ -560,6 +560,46 @@ lines, has no violating endpoint at either corner and a worst fast-corner
 hold slack of +3.26 ps. That check was run by hand and is not part of the
 target.
 
+The other four small units were laid out once each with the same files,
+with ``make pnr PNR_UNITS=<unit>``. ``olt_regs`` gets a core utilization of
+20 % instead of 40 %, because its 826 ports need a longer die edge than its
+968 cells give, and ``olt_dfe`` a memory limit of 7,680 bits, because Yosys
+infers its constant notch sine tables as four 512 x 15 read-only memories
+before it maps them to logic.
+
+.. list-table:: The other small units, first attempt each
+   :header-rows: 1
+   :widths: 16 20 32 32
+
+   * - Unit
+     - Routing
+     - Setup, slow and fast corner
+     - Hold, slow and fast corner
+   * - ``olt_dfe``
+     - 26,390 nets, 0 DRC
+     - +271.63 ps, +720.32 ps
+     - +59.89 ps, -11.83 ps on 40 outputs
+   * - ``olt_codemem``
+     - 3,795 nets, 0 DRC
+     - +562.13 ps, +871.60 ps
+     - +69.70 ps, -57.43 ps on 376 endpoints (lane response outputs, and a
+       macro data pin at -0.24 ps)
+   * - ``olt_regs``
+     - Not reached
+     - Not reached
+     - Clock tree synthesis stops at the resizer's buffer limit with
+       329 hold buffers and -126 ps left on the outputs
+   * - ``olt_time``
+     - Not reached
+     - Not reached
+     - Clock tree synthesis stops at the resizer's buffer limit with
+       2,281 hold buffers
+
+Every miss is output hold at the fast corner, where the neighbour clock's
+300 ps latency and the extra 50 ps of output hold uncertainty meet a unit
+tree of 150 to 170 ps. ``olt_dfe`` was laid out from the RTL before the
+requantizer's reset thresholds changed.
+
 The fixed latency of ``clk_io`` makes input hold at the fast corner
 optimistic, because a routed unit tree there measured about 130 to 150 ps
 and not 300 ps. A latency range of 100 ps (early) to 300 ps (late) would
