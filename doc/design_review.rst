@@ -450,3 +450,13 @@ in the same way before its RTL.
        every descriptor and ``CH_CTRL`` write to it is refused in that time.
      - ``make formal_handoff`` (``ho_owned_*``, cover
        ``ho_race_refused_c``), ``acq_handoff_apb_race``
+   * - 38
+     - The time base is stopped and started again between two captures of
+       a multi-capture dwell. The capture gap compares sample counts, so
+       the next capture waits until the new count passes the old one, up
+       to 2\ :sup:`32` frames, and the hand-off's start sample mixes counts
+       of two time base runs.
+     - medium
+     - The gap counts the frames the resampler sees, and a search that
+       meets a restart finishes with ``STATUS.RESTART`` set and no hand-off.
+     - ``acq_test`` (cases ``dwell_restart`` and ``start_stopped``)
