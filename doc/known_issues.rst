@@ -108,9 +108,10 @@ Tests not run, failing or weak
        the next epoch), ``top_int_change_ca`` (two 20 ms integrations, about
        23 million cycles) and the ``acq_cold`` scenario (eight cold
        searches, about 56 million cycles). Together they would add more than
-       a quarter to the CI time. All four passed against this design,
-       ``top_20ms`` and ``top_meas_hold`` in a run of the whole suite and the
-       other two on their own.
+       a quarter to the CI time, and ``acq_cold`` alone would keep one CI
+       worker busy for more than 20 minutes. All four passed against this
+       design in one ``make test_long TEST_JOBS=4`` run (the longest,
+       ``acq_cold``, in 1,871 s).
    * - ``top_int_change`` on short codes
      - The CI form of the ``INT_LEN`` change runs on 0.1 ms code periods.
        The loop engine scales the FLL and the C/N0 as if a code period were
@@ -166,8 +167,10 @@ Tests not run, failing or weak
        In single-PRN top-level runs with the earlier thresholds the design
        matched the model for PRN 3 seeds 1 to 3 and PRN 8 seeds 1 to 4,
        and PRN 8 seed 3 ended with ``DETECT`` clear (peak 1.98 times the
-       floor, threshold 2), so it made no hand-off. The top-level runs were
-       not repeated with the new thresholds.
+       floor, threshold 2), so it made no hand-off. With the new thresholds
+       the ``acq_cold`` scenario of ``make test_long`` (``--prn 1-8 --cn0 40
+       --seed 1``) found 8 of 8 within half a chip and 250 Hz. The
+       single-PRN runs were not repeated.
    * - Interference coverage
      - ``top_jammer_band1`` runs two CWs, pulses, the blanker and three
        tracking channels on band 1, with both notch sections adapting at
