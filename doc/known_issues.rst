@@ -56,9 +56,13 @@ Missed targets and sizes
    * - CI time
      - CI runs every stage on two jobs and is aimed at half an hour. With
        every top-level test but four in CI, the coverage build, the proofs
-       and the 30 mutants, it took 77 min 37 s under ``taskset -c 0,1
-       .ci/run`` (``doc/verification.rst``), of which the tests took about
-       34 minutes, the proofs about 14 and the mutants about 19.
+       and the 30 mutants, it took 71 min 6 s under ``taskset -c 6,7
+       .ci/run`` (``doc/verification.rst``), of which the tests took 36
+       minutes, the proofs 9 and the mutants 25. This is the second attempt
+       at the aim (the first gave 77 min 37 s). About half of the
+       simulation time is the loop engine's pipeline logic, which the
+       simulator evaluates every cycle although the pipeline is idle most
+       of the time.
    * - Descriptor write rate
      - A descriptor word write is a read-modify-write of the channel's
        shadow row and takes about 5 cycles instead of 3, so writing all 96

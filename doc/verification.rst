@@ -218,7 +218,7 @@ strobe of the epoch frame to the last write response of the record.
      - ``make meas_target``: 906 cycles
    * - Wall time of CI on two cores
      - About 30 minutes, at most 120
-     - ``taskset -c 0,1 .ci/run`` in a clean clone: 77 min 37 s, passed
+     - ``taskset -c 6,7 .ci/run`` in a clean clone: 71 min 6 s, passed
        (see CI time below), over the aim
 
 CI time
@@ -226,29 +226,42 @@ CI time
 
 CI runs every stage on two jobs whatever the machine, so its wall time is
 about the same on two cores as on more. The whole run was measured with
-``taskset -c 0,1 .ci/run`` in a clean clone, while the other cores ran a
-synthesis and proofs, so its figures are upper bounds. Its stage times are
-sums of the per-run times that the scripts print.
+``taskset -c 6,7 .ci/run`` in a clean clone, while the other cores ran a
+full synthesis, a layout and other builds, so its figures are upper bounds.
+The stage times are read from the times of the files that each stage
+writes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 40 30 30
 
    * - Stage
-     - Wall time in ``taskset -c 0,1 .ci/run``
-   * - ``make lint``, ``make elab``, the coverage build of the harness
-     - about 9 minutes, of which the build took 372 s
-   * - ``make test`` (91 runs on two workers) and ``make coverage``
-     - 34 min 21 s
-   * - ``make formal`` (70 properties then, and the checker runs)
-     - about 14 minutes
-   * - ``make mutants``, 30 rows on two workers, with the mutant builds
-       sharing the compiler cache of the main build
-     - about 19 minutes (33 minutes without the cache)
+     - Wall time, this run
+     - Wall time, the run before
+   * - Set-up, ``make lint``, ``make elab`` and the coverage build of the
+       harness
+     - 3 min 9 s
+     - about 9 minutes
+   * - ``make test`` (102 runs on two workers) and ``make coverage``
+     - 36 min 0 s
+     - 34 min 21 s (91 runs)
+   * - ``make formal`` (93 properties and the checker runs)
+     - 8 min 54 s
+     - about 14 minutes (70 properties)
+   * - ``make mutants``, 30 rows on two workers
+     - 24 min 48 s
+     - about 19 minutes
    * - Whole run
+     - 71 min 6 s, passed
      - 77 min 37 s, passed
 
-The ten longest runs of ``make test`` in that CI run took a third of the
+The coverage build is faster because its run-once code is no longer
+compiled at ``-O2``, and the proof tasks of every file now share the two
+workers. The test stage has eleven more runs than before. The mutant stage
+has two more tracking rows with full harness builds and a slang
+elaboration of every copy.
+
+The ten longest runs of ``make test`` in the run before took a third of the
 test stage, and every one is a top-level test that tracks for several
 milliseconds of signal:
 
@@ -853,7 +866,7 @@ outstanding at the reset.
      - A rising edge on ``time_mark_i``
 
 The figures below come from ``make test coverage COVERAGE=1`` over the
-whole CI suite (91 runs) on this revision, reported
+whole CI suite (102 runs) on this revision, reported
 by ``dv/coverage/run_coverage.py``. No line or branch is excluded.
 
 .. list-table::
@@ -865,26 +878,22 @@ by ``dv/coverage/run_coverage.py``. No line or branch is excluded.
      - Result
    * - Lines of ``rtl/``
      - 90 %
-     - 98.2 % (4,769 of 4,858)
+     - 98.2 % (4,793 of 4,882)
    * - Branches of ``rtl/``
      - 90 %
-     - 98.1 % (3,937 of 4,013)
+     - 98.0 % (3,687 of 3,761)
    * - Cover points
      - reported
-     - 15 of 16 hit
-
-The cover point missed is ``cover_band_strobe_doubled``, because no test
-doubles a strobe (see ``doc/known_issues.rst``).
+     - 16 of 16 hit
 
 Status
 ------
 
 The whole CI suite passed in one ``make test COVERAGE=1`` on this
-revision (91 of 91 runs, in the CI run under ``taskset -c 0,1``). The results in the table are from that run unless
-stated. Of the tests of ``make test_long``, ``top_20ms`` and
-``top_meas_hold`` passed in a run of the whole suite on this design before
-they moved there, and ``top_int_change_ca`` and the ``acq_cold`` scenario
-were run on their own (results in the table).
+revision (102 of 102 runs, in the CI run under ``taskset -c 6,7``). The
+results in the table are from that run unless stated. The four tests of
+``make test_long`` passed in one ``make test_long TEST_JOBS=4`` run on the
+same RTL.
 
 Failures found against the design are listed below.
 

@@ -237,6 +237,15 @@ full design does not need.
      - +110.5
      - 0
 
+A later run on the present RTL (with the hand-off hold, the write-backs
+kept through the tracking soft reset and the acquisition frame gap) gave
+1,135,846 cells, a worst slack of +134.8 ps on the same path, no failing
+endpoint, Yosys 68.6 minutes at 6.63 GB and OpenROAD 10.8 minutes at
+6.54 GB. Its unit slacks are ``u_ctx`` +134.8 ps, ``u_loop`` +336.9 ps,
+``u_acq`` +366.6 ps, ``u_acq/u_peak`` +489.5 ps, ``u_acq/u_acqbuf``
++686.8 ps and the lanes +550.2 to +740.9 ps, the others as in the table.
+The table is from the run before.
+
 Every unit meets 480 MHz. The worst path of the design (+110.5 ps) runs from
 ``paddr_i`` into the early ``ARM`` records of ``olt_ctx_flags``. The full
 design has nine clock gates (the acquisition array and the eight lanes) and
