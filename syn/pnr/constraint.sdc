@@ -4,19 +4,29 @@ set period 2083
 create_clock -name clk -period $period [get_ports clk_i]
 set_clock_uncertainty 20 [get_clocks clk]
 
-# Time the ports against the flops of the neighbouring units, which sit on the same clock
-# tree but outside this layout. Their clock is a virtual clock with the insertion delay of a
-# unit tree at the slow corner, so that hold is not fixed against an ideal edge that no
-# neighbour sees. The same 300 ps holds at the fast corner, where a unit tree is about 150 ps.
+# Neighbouring units sit on the same balanced clock tree as this unit, so their flops see this
+# unit's own insertion delay. The virtual clock clk_io carries that delay as source latency.
+# One constraint file cannot give each corner its own latency, so the flow repairs against the
+# value of OLT_IO_CORNER (the fast corner by default, where port hold is tight) and
+# syn/pnr/signoff.tcl times each corner with the insertion delay measured on the routed tree.
+#
+# Insertion delay of each unit's own tree at the slow (WC) and fast (BC) corners. Units without
+# an entry take the trees of the earlier small-unit layouts (about 300 ps slow, 150 ps fast).
+array set io_latency {
+  default,WC 300
+  default,BC 150
+}
+set io_corner BC
+if {[info exists ::env(OLT_IO_CORNER)]} {
+  set io_corner $::env(OLT_IO_CORNER)
+}
+set io_key default,$io_corner
+if {[info exists ::env(DESIGN_NAME)] && [info exists io_latency($::env(DESIGN_NAME),$io_corner)]} {
+  set io_key $::env(DESIGN_NAME),$io_corner
+}
 create_clock -name clk_io -period $period
-set_clock_latency -source 300 [get_clocks clk_io]
+set_clock_latency -source $io_latency($io_key) [get_clocks clk_io]
 set_clock_uncertainty 20 [get_clocks clk_io]
-
-# Check output hold with 50 ps more uncertainty. The capture clock of an output is modelled, so
-# only the launching tree moves when the layout is routed, and in a first run the detailed route
-# shortened it by about 40 ps at the fast corner after the last hold repair.
-set_clock_uncertainty -setup 20 -from [get_clocks clk] -to [get_clocks clk_io]
-set_clock_uncertainty -hold 70 -from [get_clocks clk] -to [get_clocks clk_io]
 
 # Ports are registered on both sides, so allow a third of the cycle outside and 30 ps at
 # least, the clock-to-output delay of a neighbouring flop less its hold time
