@@ -845,8 +845,8 @@ before it is built, so rows 26, 31 and 35, which Verilator built but slang
 rejects, left the table. Row 37 starts a priority loop two passes past the
 four lanes of a shadow bank. Those passes read past the vector, which is
 zero in simulation and undefined after synthesis, where eqy finds a
-counterexample, so no test can catch the row. It is listed in
-``dv/mutants/known.csv`` and ``doc/known_issues.rst``.
+counterexample, so no test can catch the row. It is waived in
+``dv/mutants/waivers.csv`` with that reason.
 
 Rows 5, 11, 13 and 32 survive their tests because the fault cannot change
 an output. Rows 5 and 13 add a loop pass whose only write falls outside its
