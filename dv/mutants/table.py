@@ -1,5 +1,6 @@
-"""Read and write the mutant table, whose leading comment lines say what it holds."""
+"""Read and write the mutant table, whose leading comment lines say what it holds, and move its rows."""
 
+import argparse
 import csv
 import io
 from pathlib import Path
@@ -49,3 +50,62 @@ def write_table(rows):
         writer.writeheader()
         for row in rows:
             writer.writerow({field: row[field] for field in FIELDS})
+
+
+def relocate(rows, root, window):
+    """Find each row's old text near its line; return (row, new line or None, note) for every row."""
+    found = []
+    for row in rows:
+        path = Path(root) / row["file"]
+        if not path.exists():
+            found.append((row, None, "file gone"))
+            continue
+        lines = [line.strip() for line in path.read_text().splitlines()]
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            found.append((row, number, "in place"))
+            continue
+        matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+        near = [match for match in matches if abs(match - number) <= window]
+        if len(near) == 1:
+            found.append((row, near[0], f"moved by {near[0] - number:+d}"))
+        elif near:
+            found.append((row, None, "ambiguous, old text on lines " + ", ".join(str(m) for m in near)))
+        elif matches:
+            found.append((row, None, f"gone within {window} lines, old text on lines "
+                          + ", ".join(str(m) for m in matches)))
+        else:
+            found.append((row, None, "gone"))
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Move mutant rows to the lines their old text moved to")
+    parser.add_argument("--window", type=int, default=150, help="lines searched on each side of a row's line")
+    parser.add_argument("--write", action="store_true", help="write the moved line numbers into table.csv")
+    args = parser.parse_args()
+
+    # Report every row that is not in place
+    rows = read_table()
+    moved = 0
+    unresolved = 0
+    for row, number, note in relocate(rows, TABLE.parents[2], args.window):
+        if note == "in place":
+            continue
+        print(f"table: row {row['id']} {row['file']}:{row['line']} {note}")
+        if number is None:
+            unresolved += 1
+        else:
+            row["line"] = str(number)
+            moved += 1
+    print(f"table: {len(rows)} rows, {moved} moved, {unresolved} gone or ambiguous")
+
+    # Write the moved rows only; a gone or ambiguous row is left for a decision
+    if args.write and moved:
+        write_table(rows)
+        print("table: table.csv written")
+    return 1 if unresolved else 0
+
+
+if __name__ == "__main__":
+    raise SystemExit(main())
