@@ -97,16 +97,18 @@ $(COV_BIN): $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS) dv/tb/tb_top.sv $(
 .PHONY: sim_coverage
 sim_coverage: $(COV_BIN)
 
-# Short top-level tests of the tracking engine, the catching test of its mutants
-TRACK_TESTS := top_go96 top_arm96 top_stop_go top_epoch_idle corner_arm_boundary top_memcode_start top_memcode_rewind top_track
+# Short top-level tests of the tracking engine as test:seed, the catching test of its mutants. The mutant
+# runner passes the cases that reach a row's line in TRACK_CASES and --stop-on-error in SIM_ARGS.
+TRACK_CASES ?= top_go96:1 top_arm96:1 top_stop_go:1 top_epoch_idle:1 corner_arm_boundary:1 top_memcode_start:1 \
+  top_memcode_rewind:1 top_track:3
+SIM_ARGS ?=
 .PHONY: track_test track_test_build
 track_test_build: $(SIM_BIN)
 
 track_test: $(SIM_BIN)
-	@set -e; for t in $(TRACK_TESTS); do \
-	  seed=$(SEED); if [ $$t = top_track ]; then seed=3; fi; \
-	  echo "track_test: $$t seed $$seed"; \
-	  $(SIM_BIN) --test $$t --seed $$seed; \
+	@set -e; for c in $(TRACK_CASES); do \
+	  echo "track_test: $${c%%:*} seed $${c#*:}"; \
+	  $(SIM_BIN) --test $${c%%:*} --seed $${c#*:} $(SIM_ARGS); \
 	done
 
 # Correlator loss of an adapting notch section with no tone, from the model's front end

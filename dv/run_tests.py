@@ -3,6 +3,8 @@
 
 import argparse
 import concurrent.futures
+import hashlib
+import json
 import os
 import subprocess
 import sys
@@ -10,6 +12,28 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SUITES = os.path.join(ROOT, "dv", "tests")
+SOURCES = ["rtl", "dv", "sw", "Makefile"]
+NOT_TESTED = ["dv/formal", "dv/mutants", "dv/gates"]
+
+
+def source_digest(root=ROOT):
+    """Hash of the sources that a test run depends on, so a later stage can tell whether a result still holds."""
+    digest = hashlib.sha256()
+    skip = tuple(os.path.join(root, item) for item in NOT_TESTED)
+    for item in SOURCES:
+        top = os.path.join(root, item)
+        paths = [top] if os.path.isfile(top) else sorted(
+            os.path.join(folder, name) for folder, dirs, names in os.walk(top)
+            if "__pycache__" not in folder and not folder.startswith(skip) for name in names)
+        for path in paths:
+            digest.update(os.path.relpath(path, root).encode() + b"\0")
+            with open(path, "rb") as handle:
+                digest.update(handle.read())
+    return digest.hexdigest()
+
+
+def results_path(build):
+    return os.path.join(build, "test_results.json")
 
 
 def read_suite(path):
@@ -149,6 +173,9 @@ def main():
     jobs += [(test, tuple(test["seeds"])) for test in suite if test["kind"] == "make"]
     if any(test["kind"] == "top" for test, _ in jobs):
         build_sim(build, args.sim_target)
+    digest = source_digest()
+    if os.path.exists(results_path(build)):
+        os.remove(results_path(build))
 
     # Start the make targets, which build their own benches, then the longest top-level runs
     limits = cycle_limits(sim)
@@ -176,6 +203,15 @@ def main():
                 with open(log_path) as log:
                     tail = log.readlines()[-15:]
                 print("".join("    " + line for line in tail), end="", flush=True)
+
+    # Record the outcome of a whole suite for the mutant runner, which reuses its passing runs
+    if not args.test and not args.top_only:
+        with open(results_path(build), "w") as handle:
+            json.dump({"suite": args.suite, "digest": digest, "coverage_dir": coverage_dir,
+                       "runs": [{"name": test["name"], "kind": test["kind"],
+                                 "seeds": list(seed) if isinstance(seed, tuple) else [seed],
+                                 "status": status, "seconds": round(seconds, 1)}
+                                for test, seed, status, seconds, _ in results]}, handle, indent=1)
 
     # Summary
     order = {(test["name"], seed): index for index, (test, seed) in enumerate(jobs)}

@@ -835,7 +835,7 @@ renumbered to that line.
      - 1 (row 37)
 
 ``track_test`` runs eight short top-level tests of the tracking engine
-against the model (``TRACK_TESTS`` in ``dv/dv.mk``), so each tracking mutant
+against the model (``TRACK_CASES`` in ``dv/dv.mk``), so each tracking mutant
 rebuilds the whole harness. Row 23 survived its first run and is killed since
 ``corner_arm_boundary`` joined the list. Row 30 is killed since
 ``top_memcode_rewind`` joined it: the fault changes the very late tap of a

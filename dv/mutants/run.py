@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import shutil
@@ -14,6 +15,9 @@ from pathlib import Path
 from table import read_equivalent, read_known, read_table, read_waivers
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import results_path, source_digest  # noqa: E402
+
 SLANG = "slang"
 COPY_ITEMS = ["rtl", "dv", "sw", "syn", "Makefile"]
 
@@ -33,6 +37,98 @@ CHECKS = {
         rf"^\[\w+\] FAIL (?!bench exit)|^FAIL: (write|watchdog)|^error: register access timed out|{ASSERTION}",
         re.MULTILINE),
 }
+
+
+def track_cases():
+    """Return the cases of track_test as (test, seed) pairs, from TRACK_CASES in dv/dv.mk."""
+    text = (ROOT / "dv" / "dv.mk").read_text()
+    match = re.search(r"^TRACK_CASES\s*\??=((?:.*\\\n)*.*)$", text, re.MULTILINE)
+    if not match:
+        sys.exit("mutants: no TRACK_CASES in dv/dv.mk")
+    return [(item.split(":")[0], int(item.split(":")[1])) for item in match.group(1).replace("\\", " ").split()]
+
+
+def test_cases(test):
+    """Return the suite runs that make up a mutant's test: the top-level cases of track_test, or the make target."""
+    if test == "track_test":
+        return [("top", name, seed) for name, seed in track_cases()]
+    return [("make", test, 1)]
+
+
+def read_results(build):
+    """Return the test stage's record if it was made on the present sources, else None."""
+    path = Path(results_path(str(build)))
+    if not path.exists():
+        return None
+    record = json.loads(path.read_text())
+    if record.get("digest") != source_digest(str(ROOT)):
+        print("mutants: the sources changed since make test, so its results are not used", flush=True)
+        return None
+    return record
+
+
+def passed_in_stage(record, test):
+    """True when every run of the test passed in the test stage."""
+    if record is None:
+        return False
+    for kind, name, seed in test_cases(test):
+        if not any(run["kind"] == kind and run["name"] == name and seed in run["seeds"] and run["status"] == "pass"
+                   for run in record["runs"]):
+            return False
+    return True
+
+
+def read_reach(path):
+    """Lines of the RTL that a coverage data file holds points for, and those that its run reached."""
+    points = {}
+    with open(path, encoding="latin-1") as handle:
+        for text in handle:
+            if not text.startswith("C '"):
+                continue
+            body, _, count = text.rstrip("\n").rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in body[3:].split("\x01") if "\x02" in item)
+            if fields.get("page", "").split("/")[0] not in ("v_line", "v_branch"):
+                continue
+            source = os.path.relpath(os.path.abspath(os.path.join(ROOT, fields.get("f", ""))), ROOT)
+            lines = set()
+            for span in (fields.get("S") or fields.get("l", "")).split(","):
+                first, _, last = span.partition("-")
+                if first.isdigit():
+                    lines.update(range(int(first), int(last or first) + 1))
+            hit = int(count) > 0
+            for line in lines:
+                points[(source, line)] = points.get((source, line), False) or hit
+    return points
+
+
+def reaching_cases(row, record):
+    """Cases of the row's test whose coverage run reached its line, fastest first; every case when unknown."""
+    cases = test_cases(row["test"])
+    if row["test"] != "track_test" or record is None or not record.get("coverage_dir"):
+        return cases, "every case"
+    seconds = {(run["name"], seed): run["seconds"] for run in record["runs"] for seed in run["seeds"]}
+    key = (row["file"], int(row["line"]))
+    reached = []
+    known = False
+    for kind, name, seed in cases:
+        path = Path(record["coverage_dir"]) / f"{name}_{seed}.dat"
+        if not path.exists():
+            return cases, f"no coverage data for {name} seed {seed}"
+        if path not in REACH:
+            REACH[path] = read_reach(path)
+        if key in REACH[path]:
+            known = True
+            if REACH[path][key]:
+                reached.append((kind, name, seed))
+    if not known:
+        return cases, "no coverage point on the line"
+    if not reached:
+        return cases, "no case reached the line"
+    reached.sort(key=lambda case: seconds.get((case[1], case[2]), 0))
+    return reached, f"{len(reached)} of {len(cases)} cases reach the line"
+
+
+REACH = {}
 
 
 def read_builds(tree):
@@ -96,11 +192,11 @@ def apply(row, work):
     return True
 
 
-def make(work, target, timeout, log):
+def make(work, target, timeout, log, variables=()):
     """Run one make target in the copy; return (exit code or None on time-out, output)."""
     try:
-        result = subprocess.run(["make", "-C", str(work), target, "BUILD=build"], capture_output=True, text=True,
-                                timeout=timeout)
+        result = subprocess.run(["make", "-C", str(work), target, "BUILD=build", *variables], capture_output=True,
+                                text=True, timeout=timeout)
         output = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired as expired:
@@ -128,7 +224,7 @@ def slang(work, builds, timeout, log):
     return accepted, time.monotonic() - started
 
 
-def judge(work, test, builds, timeout, log_dir, name):
+def judge(work, test, builds, timeout, log_dir, name, cases=None):
     """Elaborate, build and run a test in the copy and classify the outcome."""
     accepted, seconds = slang(work, builds, timeout, log_dir / f"{name}.slang.log")
     print(f"mutants: {name} slang {'accepts' if accepted else 'rejects'} the copy in {seconds:.2f} s", flush=True)
@@ -139,7 +235,13 @@ def judge(work, test, builds, timeout, log_dir, name):
         return "build time-out"
     if code != 0:
         return "no build"
-    code, output = make(work, test, timeout, log_dir / f"{name}.run.log")
+
+    # Run the top-level cases in the given order and end each at its first failed check
+    variables = []
+    if test == "track_test" and cases is not None:
+        variables = ["TRACK_CASES=" + " ".join(f"{case}:{seed}" for _, case, seed in cases),
+                     "SIM_ARGS=--stop-on-error"]
+    code, output = make(work, test, timeout, log_dir / f"{name}.run.log", variables)
     if code is None:
         return "time-out"
     if code == 0:
@@ -194,8 +296,13 @@ def main():
     log_dir = base / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
 
-    # Check that every test passes unmutated, or no kill would mean anything
+    # Check that every test passes unmutated, or no kill would mean anything. A test that passed in make test
+    # on the same sources is not run again.
+    record = read_results(ROOT / args.build)
     for test in sorted({r["test"] for r in rows}):
+        if passed_in_stage(record, test):
+            print(f"mutants: {test} passed in make test on these sources, so it has no clean run", flush=True)
+            continue
         work = base / "clean"
         print(f"mutants: clean run of {test}", flush=True)
         copy_tree(work)
@@ -214,7 +321,10 @@ def main():
         if not apply(row, work):
             outcome = "line gone"
         else:
-            outcome = judge(work, row["test"], [builds[row["id"]]], args.timeout, log_dir, f"m{row['id']}")
+            cases, reason = reaching_cases(row, record)
+            if row["test"] == "track_test":
+                print(f"mutants: {row['id']} runs {' '.join(f'{c}:{s}' for _, c, s in cases)} ({reason})", flush=True)
+            outcome = judge(work, row["test"], [builds[row["id"]]], args.timeout, log_dir, f"m{row['id']}", cases)
         if outcome == "survived" and row["id"] in equivalent:
             outcome = "equivalent"
         elif outcome == "survived" and row["id"] in waived:

@@ -42,6 +42,9 @@ void Env::tick() {
     throw WatchdogExpired("design assertion failed");
   }
 
+  // End a mutant run at its first failed check
+  if (stop_on_error && log_.errors() > 0) throw WatchdogExpired("first error");
+
   if (cycle_ >= limit_) {
     log_.error("watchdog expired after %llu cycles", (unsigned long long)limit_);
     throw WatchdogExpired("cycle limit reached");

@@ -75,6 +75,7 @@ class Env {
   uint64_t background_due = 0;
   uint64_t progress_interval = 200000;
   std::string progress_label;
+  bool stop_on_error = false;
 
  private:
   Bench& bench_;

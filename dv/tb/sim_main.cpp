@@ -21,7 +21,7 @@ namespace {
 void usage() {
   std::printf("usage: olt_sim --test NAME [--seed N]\n");
   std::printf("       olt_sim --scenario NAME [--sats N] [--ms T] [--seed N] [--prn A-B] [--cn0 DB]\n");
-  std::printf("               [--cw-offset HZ] [--pulse-duty D] [--latency CYCLES]\n");
+  std::printf("               [--cw-offset HZ] [--pulse-duty D] [--latency CYCLES] [--stop-on-error]\n");
   std::printf("       olt_sim ... [--coverage FILE]   (coverage build only)\n");
   std::printf("       olt_sim --list\n");
 }
@@ -54,6 +54,7 @@ int main(int argc, char** argv) {
     else if (arg == "--latency") options.latency = std::atoi(value().c_str());
     else if (arg == "--list") list = true;
     else if (arg == "--max-errors") options.max_errors = std::atoi(value().c_str());
+    else if (arg == "--stop-on-error") options.stop_on_error = true;
     else if (arg == "--coverage") coverage_file = value();
     else if (arg.rfind("+verilator", 0) == 0) continue;
     else {
@@ -105,6 +106,7 @@ int main(int argc, char** argv) {
   harness.env.set_limit(selected->cycle_limit);
   harness.env.progress_label = name;
   harness.axi.latency = options.latency;
+  harness.env.stop_on_error = options.stop_on_error;
 
   bool completed = false;
   try {

@@ -21,6 +21,7 @@ struct RunOptions {
   double pulse_duty = 0.0;
   int latency = 200;
   int max_errors = 50;
+  bool stop_on_error = false;
 };
 
 struct TestCase {
