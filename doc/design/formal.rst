@@ -59,7 +59,8 @@ Work directories and counterexample traces are written to
 
 Proofs run at the real widths of ``olt_pkg``. Where a range comes from a
 register rather than a width, the harness restricts it. The dump queue is
-proved at a small size, with only two of its eight lanes dumping. The DMA ring is
+proved at a small size, with only two of its eight lanes dumping, and again
+as a small queue of two lanes and two slots (four channels). The DMA ring is
 proved for ``SIZE`` up to 5 and the DMA record path for ``SIZE`` up to 4,
 with 16-bit indices and 40-bit addresses. The hand-off is proved with all 96
 channels in the flags, of which channels 0 to 3 (lane 0) can be pooled,
@@ -82,8 +83,9 @@ Engines
        arithmetic that ``pdr`` handles slowly, and the bounded proof of the
        code SRAM data properties (24 cycles from reset)
    * - ``abc bmc3``
-     - The bounded proof of the dump queue (12 cycles from reset), which
-       ``smtbmc`` takes over ten minutes to reach at that depth
+     - The bounded proofs of the dump queue (12 cycles from reset with two
+       lanes, and 11 cycles from reset as the small queue), which
+       ``smtbmc`` takes over ten minutes to reach at those depths
    * - ``smtbmc yices``
      - The cover tasks that show the bounds are reached
 
@@ -226,18 +228,36 @@ runs in the same call.
      - A marked dump leaves the queue once, after it arrived, with its
        channel, so none is duplicated or made up
      - bmc3
-     - 12 cycles
+     - 12 cycles; small queue 11 cycles
      - Pass
-     - 24 s
+     - 24 s; 229 s
      - ``formal``
    * - ``dq_order_a``
      - Dump queue
      - Two marked dumps leave in arrival order, lanes of one cycle in lane
        order
      - bmc3
-     - 12 cycles
+     - 12 cycles; small queue 11 cycles
      - Pass
-     - 24 s
+     - 24 s; 229 s
+     - ``formal``
+   * - ``dq_first_kept_a``, ``dq_second_kept_a``
+     - Dump queue
+     - Once the queue has drained, every marked dump that arrived has left,
+       so none is lost, also when a dump was refused while the queue was full
+     - bmc3
+     - Small queue 11 cycles
+     - Pass
+     - 229 s (small queue)
+     - ``formal``
+   * - ``dq_fill_c``, ``dq_refuse_c``, ``dq_drain_c``
+     - Dump queue
+     - The small queue fills (all four channels queued), refuses a dump of a
+       queued channel while full, and drains to empty after the refusal
+     - yices
+     - Reached at steps 4, 4 and 9
+     - Pass
+     - 20 s
      - ``formal``
    * - ``cm_rsp_in_order_a``
      - Code SRAM
@@ -607,7 +627,12 @@ tasks, and the rest for building and running the two unit testbenches. The
 rows of the arbiter, APB window, replica and dump queue give the times of
 that run, and the other rows those of an earlier run. ``make formal_sva``
 at seed 1 ran its 200,000 cycles with no failing assertion, and the dump
-queue took 60,259 dumps in it.
+queue took 60,259 dumps in it. The same run with ``dq_kept_a`` added also
+passed, and after the bench's last reset the queue filled with all 96
+channels once and drained once. The ``small`` and ``cover`` rows of the
+dump queue are from ``python3 dv/formal/run_formal.py olt_dump_queue`` on a
+machine with a load average of about 30 on 8 cores, where the ``bmc`` task
+took 321 s against its 24 s in the run above.
 
 Bounds at the ports
 ~~~~~~~~~~~~~~~~~~~
@@ -675,10 +700,18 @@ testbenches apply resets in mid-run.
        The solver marks two accepted dumps by their counts, and no other
        dump carries either count. The dump stores are replaced by a model
        (``dv/formal/olt_ram_1p_dump_fv.sv``) that keeps, per entry, only
-       the mark and the channel. The proof is bounded at 12 cycles from
-       reset, so it covers the first few dumps of each lane and not a full
-       queue. The drain bound of 96 x 8 + 12 cycles cannot be reached
-       within that depth and is checked only by the concurrent assertion
+       the mark and the channel. The ``bmc`` task is bounded at 12 cycles
+       from reset, so it covers the first few dumps of each lane and not a
+       full queue. The ``small`` and ``cover`` tasks (``DQ_SMALL``) use a
+       slot count of 0 to 1 and fixed marks (counts 1 and 2, every other
+       dump 0), which lose nothing because the queue never reads a count.
+       Their queue of four channels fills at step 4, refuses a dump at step
+       4 and is empty again at step 9, so the bound of 11 cycles covers a
+       fill, a refusal and the drain after it. A lane dumping a queued
+       channel is a design error that the RTL's own ``overflow_a`` flags
+       in simulation, so the refusal has no simulation counterpart. The
+       drain bound of 96 x 8 + 12 cycles of the full queue cannot be reached
+       within these depths and is checked only by the concurrent assertion
        below.
    * - Code SRAM
      - Lane, acquisition and APB requests are held until taken. The RAM
@@ -760,9 +793,13 @@ the harnesses in these points:
   ``olt_acq_replica`` itself, so they run in every acquisition test, unit
   and top level.
 - The dump queue checker (``u_dump_queue_sva``, ``dq_once_a``,
-  ``dq_order_a`` and ``dq_drain_a``) keeps every accepted dump in arrival
-  order and compares each dump taken with the oldest, field for field, and
-  checks that the oldest leaves within 96 x 8 + 12 cycles of its arrival.
+  ``dq_order_a``, ``dq_drain_a`` and ``dq_kept_a``) keeps every accepted
+  dump in arrival order and compares each dump taken with the oldest, field
+  for field, checks that the oldest leaves within 96 x 8 + 12 cycles of its
+  arrival, and that the checker holds no dump once the queue has drained.
+  Its cover properties ``dq_fill_c`` and ``dq_drain_c`` mark all 96
+  channels queued and the drain after it, and the bench prints how often
+  each was reached.
   It runs in the random bench of ``make formal_sva``, which drives the full
   queue (eight lanes, all 96 channels at once in stretches) with a loop
   engine that takes a dump at least every 8 cycles.
@@ -962,5 +999,8 @@ Not done
 - The hand-off proof assumes the 9-cycle wait of the shadow port and does
   not prove it, and it uses abstract lanes with loads and ``ARM`` commits
   tied off (see the assumptions above).
-- The dump queue is proved only at two lanes and 12 cycles, and its drain
-  bound has no proof (see the assumptions above).
+- The dump queue is proved at two lanes for 12 cycles and as a small queue
+  of four channels for 11 cycles, with no unbounded proof. ``abc pdr``
+  had not finished on either size after several minutes when it was tried,
+  and k-induction was not tried. The drain bound of the full queue has no
+  proof (see the assumptions above).

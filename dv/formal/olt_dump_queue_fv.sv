@@ -21,6 +21,11 @@ module olt_dump_queue_fv
 
   localparam int unsigned ReadyGap = 8;
   localparam int unsigned ActiveLanes = 2;
+`ifdef DQ_SMALL
+  localparam int unsigned ActiveSlots = 2;
+`else
+  localparam int unsigned ActiveSlots = NumSlots;
+`endif
 
   logic dump_valid;
   olt_dump_t dump;
@@ -49,18 +54,18 @@ module olt_dump_queue_fv
     assume (rst_ni == !first_q);
   end
 
-  // Lanes dump on the slot of the cycle, which counts 0 to 11
+  // Lanes dump on the slot of the cycle, which counts 0 to 11, or 0 to 1 in the small queue
   logic [SlotWidth-1:0] slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q <= '0;
     end else begin
-      slot_q <= (slot_q == SlotWidth'(NumSlots - 1)) ? '0 : slot_q + 1'b1;
+      slot_q <= (slot_q == SlotWidth'(ActiveSlots - 1)) ? '0 : slot_q + 1'b1;
     end
   end
 
-  // Reduce the size: only the first two lanes dump
+  // Reduce the size: only the first two lanes dump, and in the small queue on two slots
   always_comb begin
     assume (lane_slot_i == slot_q);
     for (int l = ActiveLanes; l < NumLanes; l++) begin
@@ -89,6 +94,13 @@ module olt_dump_queue_fv
     end
     assume (first_tag_i != second_tag_i);
     assume (free_count_i != first_tag_q && free_count_i != second_tag_q);
+`ifdef DQ_SMALL
+    // The queue never looks at a count, so fixed tags lose nothing and keep the deeper proof short
+    assume (first_tag_i == CountWidth'(1) && second_tag_i == CountWidth'(2));
+    for (int l = 0; l < NumLanes; l++) begin
+      assume (lane_dump_i[l].count < CountWidth'(3));
+    end
+`endif
   end
 
   // The loop engine takes a dump at least every 8 cycles
@@ -174,5 +186,45 @@ module olt_dump_queue_fv
   dq_order_a :
   assert property (@(posedge clk_i) !rst_ni || !take || dump.count != second_tag_q
       || first_out_q);
+
+  // Track a fill of every channel that dumps, a refusal while full and the drain after it
+  logic full;
+  logic empty;
+  logic refused_q;
+
+  always_comb begin
+    full = 1'b1;
+    for (int l = 0; l < ActiveLanes; l++) begin
+      full &= u_dut.queued_q[l][ActiveSlots-1:0] == '1;
+    end
+  end
+
+  assign empty = u_dut.queued_q == '0 && !u_dut.head_valid_q && !dump_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= 1'b0;
+    end else if (full && overflow) begin
+      refused_q <= 1'b1;
+    end
+  end
+
+  // Nothing lost: once the small queue has drained, both marked dumps that arrived have left
+`ifdef DQ_SMALL
+  dq_first_kept_a :
+  assert property (@(posedge clk_i) !rst_ni || !empty || !first_seen_q || first_out_q);
+
+  dq_second_kept_a :
+  assert property (@(posedge clk_i) !rst_ni || !empty || !second_seen_q || second_out_q);
+`endif
+
+  dq_fill_c :
+  cover property (@(posedge clk_i) rst_ni && full);
+
+  dq_refuse_c :
+  cover property (@(posedge clk_i) rst_ni && full && overflow);
+
+  dq_drain_c :
+  cover property (@(posedge clk_i) rst_ni && refused_q && empty);
 
 endmodule

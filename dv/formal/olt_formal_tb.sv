@@ -711,6 +711,8 @@ module olt_formal_tb
              ring_wraps);
     $display("tb: AXI bursts %0d, beats %0d", axi_bursts, axi_beats);
     $display("tb: dumps taken %0d", dq_taken);
+    $display("tb: dump queue filled %0d times, drained after a fill %0d times",
+             u_dump_queue.u_dump_queue_sva.fills_q, u_dump_queue.u_dump_queue_sva.drains_q);
   endtask
 
 endmodule

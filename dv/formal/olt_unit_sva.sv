@@ -279,7 +279,9 @@ module olt_dump_queue_sva
     input olt_dump_t [       NumLanes-1:0] lane_dump_i,
     input logic                            dump_valid_o,
     input logic                            dump_ready_i,
-    input olt_dump_t                       dump_o
+    input olt_dump_t                       dump_o,
+    input logic      [ NumLanes-1:0][NumSlots-1:0] queued_i,
+    input logic                            head_valid_i
 );
 
   localparam int unsigned DrainBound = NumChannels * 8 + NumSlots;
@@ -337,5 +339,36 @@ module olt_dump_queue_sva
   // Nothing lost: the oldest dump leaves within the drain bound of its arrival
   `OLT_ASSERT(dq_drain_a, count_q != '0 |-> cycle_q - arrival_q[head_q] <= DrainBound, clk_i,
               rst_ni)
+
+  // Nothing lost inside: a drained queue holds no dump that arrived and has not left
+  logic empty;
+  logic full;
+
+  assign empty = queued_i == '0 && !head_valid_i && !dump_valid_o;
+  assign full  = queued_i == '1;
+
+  `OLT_ASSERT(dq_kept_a, empty |-> count_q == '0, clk_i, rst_ni)
+
+  // Count fills and drains for the bench report
+  logic filled_q;
+  int unsigned fills_q;
+  int unsigned drains_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= 1'b0;
+      fills_q  <= 0;
+      drains_q <= 0;
+    end else if (full && !filled_q) begin
+      filled_q <= 1'b1;
+      fills_q  <= fills_q + 1;
+    end else if (empty && filled_q) begin
+      filled_q <= 1'b0;
+      drains_q <= drains_q + 1;
+    end
+  end
+
+  `OLT_COVER(dq_fill_c, full, clk_i, rst_ni)
+  `OLT_COVER(dq_drain_c, filled_q && empty, clk_i, rst_ni)
 
 endmodule

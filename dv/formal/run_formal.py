@@ -77,7 +77,7 @@ def short_name(name):
 # together; every other task follows in file order
 LONG_TASKS = ["olt_apb_code:prove", "olt_dma_axi:response", "olt_acq_replica:keep", "olt_acq_replica:primed",
               "olt_dma_axi:write", "olt_codemem:data", "olt_handoff:prove", "olt_handoff:cover",
-              "olt_dump_queue:bmc"]
+              "olt_dump_queue:small", "olt_dump_queue:bmc", "olt_dump_queue:cover"]
 
 
 def task_names(sby_file):

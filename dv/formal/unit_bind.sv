@@ -20,5 +20,7 @@ bind olt_dump_queue olt_dump_queue_sva u_dump_queue_sva (
     .lane_dump_i (lane_dump_i),
     .dump_valid_o(dump_valid_o),
     .dump_ready_i(dump_ready_i),
-    .dump_o      (dump_o)
+    .dump_o      (dump_o),
+    .queued_i    (queued_q),
+    .head_valid_i(head_valid_q)
 );
