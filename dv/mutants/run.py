@@ -79,15 +79,17 @@ def passed_in_stage(record, test):
 
 
 def read_reach(path):
-    """Lines of the RTL that a coverage data file holds points for, and those that its run reached."""
-    points = {}
+    """Lines of the RTL that a coverage run reached (True) or certainly never executed (False)."""
+    reached = set()
+    idle = set()
     with open(path, encoding="latin-1") as handle:
         for text in handle:
             if not text.startswith("C '"):
                 continue
             body, _, count = text.rstrip("\n").rpartition("' ")
             fields = dict(item.split("\x02", 1) for item in body[3:].split("\x01") if "\x02" in item)
-            if fields.get("page", "").split("/")[0] not in ("v_line", "v_branch"):
+            kind = fields.get("page", "").split("/")[0]
+            if kind not in ("v_line", "v_branch"):
                 continue
             source = os.path.relpath(os.path.abspath(os.path.join(ROOT, fields.get("f", ""))), ROOT)
             lines = set()
@@ -95,10 +97,17 @@ def read_reach(path):
                 first, _, last = span.partition("-")
                 if first.isdigit():
                     lines.update(range(int(first), int(last or first) + 1))
-            hit = int(count) > 0
-            for line in lines:
-                points[(source, line)] = points.get((source, line), False) or hit
-    return points
+
+            # A branch point's own line holds the condition or case label, which is evaluated even when
+            # the branch is not taken, so an untaken branch says nothing about that line
+            head = int(fields["l"]) if fields.get("l", "").isdigit() else None
+            if int(count) > 0:
+                reached.update((source, line) for line in lines | ({head} if head else set()))
+            else:
+                idle.update((source, line) for line in lines if not (kind == "v_branch" and line == head))
+    reach = {key: False for key in idle}
+    reach.update({key: True for key in reached})
+    return reach
 
 
 def reaching_cases(row, record):
@@ -109,19 +118,16 @@ def reaching_cases(row, record):
     seconds = {(run["name"], seed): run["seconds"] for run in record["runs"] for seed in run["seeds"]}
     key = (row["file"], int(row["line"]))
     reached = []
-    known = False
     for kind, name, seed in cases:
         path = Path(record["coverage_dir"]) / f"{name}_{seed}.dat"
         if not path.exists():
             return cases, f"no coverage data for {name} seed {seed}"
         if path not in REACH:
             REACH[path] = read_reach(path)
-        if key in REACH[path]:
-            known = True
-            if REACH[path][key]:
-                reached.append((kind, name, seed))
-    if not known:
-        return cases, "no coverage point on the line"
+
+        # Keep a case unless its data shows that it never executed the line
+        if REACH[path].get(key, True):
+            reached.append((kind, name, seed))
     if not reached:
         return cases, "no case reached the line"
     reached.sort(key=lambda case: seconds.get((case[1], case[2]), 0))
