@@ -841,7 +841,7 @@ Dump record
      - bits 6:0 channel; 7 saturated; 8 phase lock; 9 frequency lock; 10
        code lock; 11 zero power; 15:12 carrier generation; 19:16 code
        generation; 24:20 ``INT_LEN``; 25 carrier loop mode; 26 code loop
-       mode; 47:32 C/N0
+       mode; 27 first dump after the start; 47:32 C/N0
    * - 2 to 5
      - Ten 24-bit correlations packed from bit 0 of word 2: very early I,
        very early Q, early I, early Q, prompt I, prompt Q, late I, late Q,
@@ -855,7 +855,9 @@ Dump record
 
 The lock bits, C/N0 and discriminators are the loop engine's results for
 this dump. The generation counts, ``INT_LEN`` and loop modes are those the
-integration ran under. The rates of a dump are those that drive the advance
+integration ran under. The first bit is set in the record of the integration
+that began at the channel's start sample, which is usually short and is left
+out of the lock detectors and the C/N0 estimate. The rates of a dump are those that drive the advance
 from the integration's last sample: the merged ones if an update merged in
 that slot, and never those loaded by a commit at that boundary.
 

@@ -23,7 +23,9 @@ Inputs and state
 
 A dump carries the ten 24-bit correlations, the channel, the generation
 counts, the carrier rate ``CARR_RATE`` and code rate ``CODE_RATE`` the
-integration ran under, ``INT_LEN``, ``DISC`` and both loop modes. Only the
+integration ran under, ``INT_LEN``, ``DISC``, both loop modes and the first
+bit. The first bit is set on the dump of the integration that begins at
+the start sample, and on no other (see `First dump`_). Only the
 early, prompt and late correlations (``IE, QE, IP, QP, IL, QL``) enter the
 loops.
 
@@ -91,10 +93,11 @@ Order of processing
 ~~~~~~~~~~~~~~~~~~~
 
 For each dump the engine applies, in this order: the reseed rule, the
-integration time rule, the zero-power test, the discriminators, the lock
-detectors, the C/N0 window, the carrier loop, the code loop, and finally it
-stores the state and sends the update and the record. It then stores the
-dump's generation counts, loop modes and ``t`` and sets ``valid``.
+integration time rule, the first dump rule, the zero-power test, the
+discriminators, the lock detectors, the C/N0 window, the carrier loop, the
+code loop, and finally it stores the state and sends the update and the
+record. It then stores the dump's generation counts, loop modes and ``t``
+and sets ``valid``.
 
 Reseed
 ~~~~~~
@@ -119,7 +122,33 @@ engine clears the FLL history, sets ``pcnt`` and ``fcnt`` to zero and
 restarts the C/N0 window (``wcnt = 0``, sums zero). The integrators, the
 lock flags and ``cn0`` are kept, so the next update reports the last values
 until the new windows produce their own. The dump itself is the first dump
-of the new windows.
+of the new windows, unless it is a first dump.
+
+First dump
+~~~~~~~~~~
+
+The first integration after a start begins at the start sample, which can
+fall anywhere in a code period and at any epoch count (``START_EPOCH``), so
+it usually spans fewer than ``INT_LEN`` code periods. Every later
+integration spans exactly ``INT_LEN`` code periods, because a commit only
+takes effect at a boundary, where the epoch count is zero. The first dump is
+therefore left out of the lock detectors and the C/N0 window, whatever its
+length.
+
+A dump with the first bit set clears the FLL history, the lock counters and
+flags, the C/N0 window (``wcnt = 0``, sums zero) and ``cn0``, as a reseed
+does, whatever the loop modes. It then leaves all of them cleared:
+
+* ``hvalid`` stays clear, so the next dump has ``FD = 0`` and leaves
+  ``fcnt`` unchanged
+* ``pcnt``, ``fcnt`` and the lock flags are not counted
+* the dump does not add to the C/N0 window and does not choose ``wshift``
+
+The discriminators are computed and reported as for any other dump, and the
+carrier and code loops use it in full (its ``FD`` is zero, because
+``hvalid`` is clear). The update therefore carries new rates and zero lock
+flags and C/N0. A first dump of zero power follows the zero-power rule as
+well, which leaves the same state.
 
 Zero power
 ~~~~~~~~~~
@@ -218,7 +247,8 @@ Lock detectors
 Each of phase and frequency lock has an up and down counter with hysteresis.
 ``N`` is ``LOCK_COUNT``, with 0 taken as 1. A dump is in phase when
 ``|PD| <= PLI_THRESH`` and in frequency when ``|FD| <= FLI_THRESH`` (both
-compared as unsigned magnitudes). For each counter:
+compared as unsigned magnitudes). A first dump counts in neither. For each
+counter:
 
 * a dump that passes sets ``cnt = min(cnt + 1, N)``, and the flag is set if
   ``cnt`` is then ``N``
@@ -236,7 +266,7 @@ C/N0 estimate
 The estimate is the narrowband-to-wideband power ratio method over a window
 of ``M`` dumps. ``M = 2^m`` is the largest power of two not above
 ``CN0_WINDOW``, from 2 to 128 (``CN0_WINDOW`` below 2 is taken as 2). Every
-dump that is not zero power adds to the window.
+dump that is neither zero power nor a first dump adds to the window.
 
 At the first dump of a window (``wcnt = 0``) the window shift is chosen from
 that dump's prompt: ``wshift = max(0, bitlen(max(|IP|, |QP|)) - 12)``. Each
@@ -332,8 +362,8 @@ clear.
 The dump record (see `Dump record`_) carries the dump's sample count,
 channel, saturation flag, generation counts, ``INT_LEN``, loop modes and the
 ten correlations, the update's lock flags, C/N0 and rates, the zero-power
-bit and ``PD``, ``FD`` and ``CD``. So the record's rates are the dump's rates
-for a loop in firmware mode or a zero-power dump.
+bit, the first bit and ``PD``, ``FD`` and ``CD``. So the record's rates are
+the dump's rates for a loop in firmware mode or a zero-power dump.
 
 Timing and flow
 ~~~~~~~~~~~~~~~
