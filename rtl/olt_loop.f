@@ -4,6 +4,7 @@ rtl/common/olt_ram_1p.sv
 rtl/common/olt_ram_1r1w.sv
 rtl/common/olt_sync_2ff.sv
 rtl/common/olt_rst_sync.sv
+rtl/common/olt_clk_gate.sv
 rtl/loop/olt_loop_pkg.sv
 rtl/loop/olt_loop_table_pkg.sv
 rtl/loop/olt_cordic.sv

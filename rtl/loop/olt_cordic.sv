@@ -27,13 +27,30 @@ module olt_cordic
 
   logic [NumIter:0] valid_q;
   cordic_stage_t [NumIter:0] stage_q;
-  cordic_stage_t [NumIter:0] stage_d;
   logic rsp_valid_q;
   olt_cordic_rsp_t rsp_q;
-  olt_cordic_rsp_t rsp_d;
 
-  // Prepare the operands
-  always_comb begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      rsp_valid_q <= 1'b0;
+    end else begin
+      valid_q <= {valid_q[NumIter-1:0], req_i.valid};
+      rsp_valid_q <= valid_q[NumIter];
+    end
+  end
+
+  // Stage logic sits in the clocked block, so that a simulator evaluates it only on the edges
+  // that the loop engine's clock gate lets through
+  always_ff @(posedge clk_i) begin : stage_step
+    cordic_stage_t [NumIter:0] stage_d;
+    olt_cordic_rsp_t rsp_d;
+    logic signed [CordicWidth-1:0] x_shift;
+    logic signed [CordicWidth-1:0] y_shift;
+    logic signed [ZWidth-1:0] z_step;
+    logic signed [ZWidth-1:0] z_round;
+
+    // Prepare the operands
     stage_d[0].mode = req_i.mode;
     stage_d[0].zero = (req_i.x == '0) && (req_i.y == '0);
     stage_d[0].z = '0;
@@ -51,14 +68,9 @@ module olt_cordic
         end
       end
     end
-  end
 
-  // Rotate towards the x axis
-  always_comb begin
+    // Rotate towards the x axis
     for (int unsigned i = 0; i < NumIter; i++) begin
-      logic signed [CordicWidth-1:0] x_shift;
-      logic signed [CordicWidth-1:0] y_shift;
-      logic signed [ZWidth-1:0] z_step;
       x_shift = stage_q[i].x >>> i;
       y_shift = stage_q[i].y >>> i;
       if (stage_q[i].mode == CordicLinear) begin
@@ -81,28 +93,13 @@ module olt_cordic
         stage_d[i+1].z = stage_q[i].z - z_step;
       end
     end
-  end
 
-  // Round the angle and scale the magnitude
-  always_comb begin
-    logic signed [ZWidth-1:0] z_round;
+    // Round the angle and scale the magnitude
     z_round = stage_q[NumIter].z + ZWidth'(2);
     rsp_d.angle = stage_q[NumIter].zero ? '0 : z_round[17:2];
     rsp_d.magnitude = MagWidth'(stage_q[NumIter].x >>> 2);
     rsp_d.quotient = stage_q[NumIter].z;
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      rsp_valid_q <= 1'b0;
-    end else begin
-      valid_q <= {valid_q[NumIter-1:0], req_i.valid};
-      rsp_valid_q <= valid_q[NumIter];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
     stage_q <= stage_d;
     rsp_q   <= rsp_d;
   end

@@ -35,7 +35,6 @@ module olt_lock_cn0
 
   logic [LastStage:1] valid_q;
   olt_lock_stage_t [LastStage:1] stage_q;
-  olt_lock_stage_t [LastStage:1] stage_d;
 
   logic signed [MultWidth-1:0] mult_a;
   logic signed [ProductWidth-1:0] product;
@@ -78,7 +77,9 @@ module olt_lock_cn0
     return {next_flag, next};
   endfunction
 
-  always_comb begin
+  // Evaluate the stages on the gated clock only
+  always_ff @(posedge clk_i) begin : stage_step
+    olt_lock_stage_t [LastStage:1] stage_d;
     olt_lock_stage_t first;
     logic [5:0] length;
     logic [WindowShiftWidth-1:0] shift;
@@ -292,6 +293,8 @@ module olt_lock_cn0
       stage_d[StageCn0+1].st.sum_q = '0;
       stage_d[StageCn0+1].st.power = '0;
     end
+
+    stage_q <= stage_d;
   end
 
   // Share the multiplier by stage
@@ -330,10 +333,6 @@ module olt_lock_cn0
     end else begin
       valid_q <= {valid_q[LastStage-1:1], start_i};
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    stage_q <= stage_d;
   end
 
   assign state_o = stage_q[LastStage].st;

@@ -37,6 +37,10 @@ module olt_loop
     logic time_change;
   } top_stage_t;
 
+  // Pipeline clock, gated while the engine holds no dump and none waits
+  logic pipe_clk;
+  logic gate_en;
+
   // Service grid
   logic [GridPhaseWidth-1:0] phase_q;
   logic running_q;
@@ -124,6 +128,16 @@ module olt_loop
   assign dump_ready_o = running_q && (phase_q == '0);
   assign accept = dump_valid_i && dump_ready_o;
 
+  // Open the gate for a waiting dump and keep it open until the last stage has emptied. The
+  // enable is latched while the clock is low, so the accept edge already passes.
+  assign gate_en = dump_valid_i || (valid_q != '0);
+
+  olt_clk_gate u_pipe_gate (
+      .clk_i(clk_i),
+      .en_i (gate_en),
+      .clk_o(pipe_clk)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
@@ -140,7 +154,7 @@ module olt_loop
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge pipe_clk) begin
     if (accept) begin
       dump_q <= dump_i;
       stage_q[0].channel <= dump_i.channel;
@@ -298,7 +312,7 @@ module olt_loop
 
   // Form the integration time once the configuration entry has been read. Its change rule
   // reaches the units in stage 2, ahead of the first use of the windows and the history.
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge pipe_clk) begin
     if (valid_q[0]) begin
       prev_time_q <= state_rdata.int_len;
     end
@@ -315,7 +329,7 @@ module olt_loop
 
   // Discriminators
   olt_loop_disc u_disc (
-      .clk_i             (clk_i),
+      .clk_i             (pipe_clk),
       .rst_ni            (rst_ni),
       .flush_i           (1'b0),
       .start_i           (valid_q[0]),
@@ -339,7 +353,7 @@ module olt_loop
 
   // Lock detectors and C/N0
   olt_lock_cn0 u_lock (
-      .clk_i             (clk_i),
+      .clk_i             (pipe_clk),
       .rst_ni            (rst_ni),
       .flush_i           (1'b0),
       .start_i           (valid_q[0]),
@@ -361,7 +375,7 @@ module olt_loop
 
   // Loop filters
   olt_loop_filter u_filter (
-      .clk_i(clk_i),
+      .clk_i(pipe_clk),
       .rst_ni(rst_ni),
       .flush_i(1'b0),
       .start_i(valid_q[0]),
@@ -387,7 +401,7 @@ module olt_loop
   assign cordic_req = disc_cordic_req | lock_cordic_req;
 
   olt_cordic u_cordic (
-      .clk_i      (clk_i),
+      .clk_i      (pipe_clk),
       .rst_ni     (rst_ni),
       .req_i      (cordic_req),
       .rsp_valid_o(cordic_rsp_valid),
@@ -574,6 +588,18 @@ module olt_loop
   `OLT_ASSERT(csr_held_a, !(csr_rsp_q.ready && !csr_req_i.valid), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
+  // Nothing in the pipeline moves on an edge that the gate held back
+  `OLT_ASSERT(gate_hold_top_a, $past(gate_en) || ($stable(stage_q) && $stable(dump_q)), clk_i,
+              rst_ni)
+  `OLT_ASSERT(gate_hold_time_a, $past(gate_en) || $stable(prev_time_q), clk_i, rst_ni)
+  `OLT_ASSERT(gate_hold_disc_a, $past(gate_en) || ($stable(phase_final) && $stable(freq_final)
+              && $stable(code_final) && $stable(hist_final)), clk_i, rst_ni)
+  `OLT_ASSERT(gate_hold_lock_a, $past(gate_en) || $stable(lock_final), clk_i, rst_ni)
+  `OLT_ASSERT(gate_hold_filter_a, $past(gate_en) || ($stable(integ_final) && $stable(carr_rate)
+              && $stable(code_rate)), clk_i, rst_ni)
+  `OLT_ASSERT(gate_hold_cordic_a, $past(gate_en) || $stable(cordic_rsp), clk_i, rst_ni)
+  `OLT_ASSERT(gate_open_a, !(accept || (valid_q != '0)) || gate_en, clk_i, rst_ni)
+
   // Track in-flight channels and their age
   logic [NumChannels-1:0] inflight_q;
   logic [BufferDepth-1:0][7:0] age_q;

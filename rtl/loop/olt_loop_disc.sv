@@ -38,7 +38,6 @@ module olt_loop_disc
 
   logic [LastStage:1] valid_q;
   olt_disc_stage_t [LastStage:1] stage_q;
-  olt_disc_stage_t [LastStage:1] stage_d;
 
   logic signed [MultWidth-1:0] mult_a;
   logic signed [MultWidth-1:0] mult_b;
@@ -51,7 +50,9 @@ module olt_loop_disc
       .product_o(product)
   );
 
-  always_comb begin
+  // Evaluate the stages on the gated clock only
+  always_ff @(posedge clk_i) begin : stage_step
+    olt_disc_stage_t [LastStage:1] stage_d;
     olt_disc_stage_t first;
     logic [LengthWidth-1:0] length;
     logic signed [AccWidth+NormWidth-2:0] corr_wide;
@@ -140,6 +141,8 @@ module olt_loop_disc
     end else begin
       stage_d[StageCodeDisc].code = DiscWidth'(quotient);
     end
+
+    stage_q <= stage_d;
   end
 
   // Share the multiplier by stage
@@ -226,10 +229,6 @@ module olt_loop_disc
     end else begin
       valid_q <= {valid_q[LastStage-1:1], start_i};
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    stage_q <= stage_d;
   end
 
   assign phase_o = stage_q[StagePhaseDisc].phase;

@@ -35,7 +35,6 @@ module olt_loop_filter
 
   logic [LastStage:1] valid_q;
   olt_filter_stage_t [LastStage:1] stage_q;
-  olt_filter_stage_t [LastStage:1] stage_d;
 
   logic signed [MultWidth-1:0] carr_mult_a;
   logic signed [MultWidth-1:0] carr_mult_b;
@@ -67,7 +66,9 @@ module olt_loop_filter
     return (stage.code_mode == LoopHardware) && !stage.zero;
   endfunction
 
-  always_comb begin
+  // Evaluate the stages on the gated clock only
+  always_ff @(posedge clk_i) begin : stage_step
+    olt_filter_stage_t [LastStage:1] stage_d;
     olt_filter_stage_t first;
     logic signed [RateWidth:0] delta;
     logic signed [IntegWidth+2:0] code_rate;
@@ -200,6 +201,8 @@ module olt_loop_filter
     end else begin
       stage_d[StageAid+6].code_rate = RateWidth'(code_rate);
     end
+
+    stage_q <= stage_d;
   end
 
   // Share the carrier multiplier by stage
@@ -262,10 +265,6 @@ module olt_loop_filter
     end else begin
       valid_q <= {valid_q[LastStage-1:1], start_i};
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    stage_q <= stage_d;
   end
 
   assign carr_rate_o = stage_q[LastStage].carr_rate;
