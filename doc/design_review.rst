@@ -104,7 +104,9 @@ Tracking path
      - ``top_memcode_96`` with assertions on; ``acq_memcode_beside_96``
        runs a memory-code search beside 96 memory-code channels;
        ``platform_test`` reads over APB beside every lane and acquisition
-       requesting in every cycle; ``apb_code_stall_a`` and
+       requesting in every cycle, and answers every one of 96 lane requests
+       within 128 cycles of its offer with the load started at each cycle
+       of the group of four; ``apb_code_stall_a`` and
        ``rep_keeps_up_a`` in ``make formal``
    * - 9
      - A 3-bit sample times a 3-bit carrier gives up to 24 per sample, which

@@ -931,6 +931,49 @@ Failures found against the design are listed below.
        ``START_COUNT`` unwritten. Fixed: the write-back no longer depends on
        the refusal.
 
+Code SRAM lane load
+-------------------
+
+``platform_test`` (``dv/unit/platform``) drives the eight lane ports of
+``olt_codemem`` directly. Each load queues a request for every slot of every
+lane in one cycle, 96 in all, and a lane offers its next request in the
+cycle after the previous one is taken. Every request is checked from the
+cycle it is first offered to its answer against the 128-cycle bound of the
+code SRAM and against the arbiter's worst case of 13 cycles (10 cycles of
+waiting, the take and two cycles to the answer). The load is run with the
+first offer in each of the four cycles of the arbiter's group, with no
+acquisition request, with acquisition requesting in every cycle and with
+acquisition requesting one cycle in sixteen beside two APB reads, twelve
+loads in all, and the test fails if a position is missed. The specification
+gives no figure for the load as a whole, so the time from the load to the
+last answer is printed and not checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Acquisition requests
+     - Longest, offer to answer
+     - Last answer after the load
+   * - None
+     - 10 cycles
+     - 99 cycles at every position
+   * - Every cycle
+     - 13 cycles
+     - 130 or 131 cycles
+   * - One in sixteen, two APB reads
+     - 12 cycles
+     - 107 or 108 cycles
+
+The figures are from ``make platform_test``, whose lane loads take about
+1,500 cycles of the bench. With acquisition taking every fourth cycle, 96
+lane grants need at least 128 cycles, so no arbiter of three lane cycles in
+four can answer the last request of such a load within 128 cycles of the
+load itself. The bound therefore applies from the offer, and the time that a
+request waits behind the other slots of its lane is ``olt_ctx``'s, which
+the top-level tests with all 96 channels on memory codes check through the
+late-word assertions.
+
 Acquisition at the top level
 ----------------------------
 

@@ -9,6 +9,10 @@ module olt_platform_tb;
   localparam real Drive = 0.2;
   localparam int unsigned EpochPeriod = 400_000;
 
+  // Lane answer bounds from the offer: the code SRAM's stated bound, and the arbiter's worst wait plus the read
+  localparam int LaneAnswerBound = 128;
+  localparam int LaneAnswerWorst = 13;
+
   // Clock, reset and cycle count
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -378,6 +382,8 @@ module olt_platform_tb;
     int word;
     int tag;
     longint grant;
+    longint load;
+    longint offer;
   } lane_item_t;
 
   lane_item_t lane_queue[NumLanes][$];
@@ -385,6 +391,10 @@ module olt_platform_tb;
   lane_item_t acq_pending[$];
   int lane_words[NumLanes][$];
   longint lane_done_cycle;
+  longint lane_first_offer;
+  bit offer_positions[4];
+  int lane_longest_offer;
+  int lane_longest_load;
   int lane_responses;
   int acq_responses;
   int acq_mode;
@@ -419,6 +429,11 @@ module olt_platform_tb;
   always @(negedge clk) begin
     lane_item_t item;
     for (int l = 0; l < NumLanes; l++) begin
+      // Note the first cycle in which each request is offered
+      if (lane_req[l].valid && lane_queue[l].size() != 0 && lane_queue[l][0].offer < 0) begin
+        lane_queue[l][0].offer = cyc;
+        if (lane_first_offer < 0) lane_first_offer = cyc;
+      end
       if (lane_req[l].valid && lane_ready[l]) begin
         item = lane_queue[l].pop_front();
         item.grant = cyc;
@@ -430,6 +445,16 @@ module olt_platform_tb;
         end else begin
           item = lane_pending[l].pop_front();
           if (cyc != item.grant + 2) fail($sformatf("lane %0d latency %0d", l, cyc - item.grant));
+          if (cyc - item.offer > LaneAnswerBound) begin
+            fail($sformatf("lane %0d slot %0d answered %0d cycles after its offer, above %0d", l,
+                           item.tag, cyc - item.offer, LaneAnswerBound));
+          end
+          if (cyc - item.offer > LaneAnswerWorst) begin
+            fail($sformatf("lane %0d slot %0d answered %0d cycles after its offer, above the arbiter's %0d",
+                           l, item.tag, cyc - item.offer, LaneAnswerWorst));
+          end
+          if (int'(cyc - item.offer) > lane_longest_offer) lane_longest_offer = int'(cyc - item.offer);
+          if (int'(cyc - item.load) > lane_longest_load) lane_longest_load = int'(cyc - item.load);
           if (lane_rsp[l].tag != SlotWidth'(item.tag)) fail($sformatf("lane %0d tag", l));
           if (lane_rsp[l].data != code_model[item.word]) begin
             fail($sformatf("lane %0d word %0d data 0x%08x", l, item.word, lane_rsp[l].data));
@@ -440,7 +465,7 @@ module olt_platform_tb;
       end
     end
     acq_hold = acq_req.valid && !acq_ready;
-    if (acq_req.valid && acq_ready) acq_pending.push_back('{0, 10, cyc});
+    if (acq_req.valid && acq_ready) acq_pending.push_back('{0, 10, cyc, cyc, cyc});
     if (acq_rsp.valid) begin
       item = acq_pending.pop_front();
       if (cyc != item.grant + 2 || acq_rsp.tag != 4'hA || acq_rsp.data != code_model[0]) begin
@@ -450,17 +475,20 @@ module olt_platform_tb;
     end
   end
 
-  task automatic test_code_lanes(input int with_acq, input bit with_apb);
+  // Load every slot of every lane at once, the first offer at the given cycle of a group of four
+  task automatic test_code_lanes(input int with_acq, input bit with_apb, input int position);
     longint start;
     logic [31:0] rdata;
-    $display("[%0d] codemem: 96 lane requests, acquisition %0d, APB %0d", cyc, with_acq,
-             with_apb);
     lane_responses = 0;
+    lane_first_offer = -1;
+    lane_longest_offer = 0;
+    lane_longest_load = 0;
     acq_mode = with_acq;
     next_cycle();
-    start = cyc + 1;
+    while (cyc % 4 != (position + 3) % 4) next_cycle();
+    start = cyc;
     for (int l = 0; l < NumLanes; l++) begin
-      for (int s = 0; s < NumSlots; s++) lane_queue[l].push_back('{pick_word(), s, 0});
+      for (int s = 0; s < NumSlots; s++) lane_queue[l].push_back('{pick_word(), s, 0, start, -1});
     end
     if (with_apb) begin
       repeat (3) next_cycle();
@@ -481,10 +509,23 @@ module olt_platform_tb;
       end
     end
     acq_mode = 0;
-    $display("[%0d] codemem: last of 96 responses %0d cycles after the requests", cyc,
-             lane_done_cycle - start + 1);
-    if (lane_done_cycle - start + 1 > 130) fail("96 lane requests took more than 130 cycles");
+    $display("[%0d] codemem: acquisition %0d, APB %0d, first offer at cycle %0d of 4: longest %0d cycles from offer to answer, last answer %0d cycles after the load",
+             cyc, with_acq, with_apb, lane_first_offer % 4, lane_longest_offer, lane_done_cycle - start);
+    offer_positions[lane_first_offer % 4] = 1'b1;
     repeat (4) next_cycle();
+  endtask
+
+  task automatic test_code_lane_positions();
+    $display("[%0d] codemem: 96 lane requests at each position of the group", cyc);
+    for (int mode = 0; mode < 3; mode++) begin
+      offer_positions = '{default: 1'b0};
+      for (int position = 0; position < 4; position++) begin
+        test_code_lanes(mode, mode == 2, position);
+      end
+      foreach (offer_positions[k]) begin
+        if (!offer_positions[k]) fail($sformatf("no load offered first at cycle %0d of 4", k));
+      end
+    end
   endtask
 
   // APB reads against lanes and acquisition that request in every cycle
@@ -500,7 +541,7 @@ module olt_platform_tb;
     next_cycle();
     start = cyc + 1;
     for (int l = 0; l < NumLanes; l++) begin
-      for (int s = 0; s < NumSlots; s++) lane_queue[l].push_back('{pick_word(), s, 0});
+      for (int s = 0; s < NumSlots; s++) lane_queue[l].push_back('{pick_word(), s, 0, start, -1});
     end
     for (int r = 0; r < 8; r++) begin
       expect_read(CodeRamBase + 20'((81 * r) * 4), code_model[81*r], "code word beside acquisition");
@@ -802,9 +843,7 @@ module olt_platform_tb;
     rst_n = 1'b1;
     test_regs();
     test_code_apb();
-    test_code_lanes(0, 1'b0);
-    test_code_lanes(1, 1'b0);
-    test_code_lanes(2, 1'b1);
+    test_code_lane_positions();
     test_code_apb_turns();
     test_time();
     $display("[%0d] frames checked %0d, epochs %0d", cyc, frames_seen, epochs_seen);
