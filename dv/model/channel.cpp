@@ -76,6 +76,7 @@ void Channel::start(const Descriptor& desc, uint64_t start_sample) {
   active_ = desc.update;
   armed_ = false;
   start_sample_ = start_sample;
+  first_pending_ = true;
   state_ = ChannelState::kWaiting;
   carr_gen_ = (carr_gen_ + 1) & 0xF;
   code_gen_ = (code_gen_ + 1) & 0xF;
@@ -295,7 +296,9 @@ Channel::Result Channel::step(uint64_t count, const Sample& sample, bool epoch) 
       d.disc_four_quadrant = s.disc_four_quadrant;
       d.carr_mode = active_.carr_mode;
       d.code_mode = active_.code_mode;
+      d.first = first_pending_;
       d.loop = active_.loop;
+      first_pending_ = false;
       for (auto& tap : acc_) tap = {0, 0};
       saturated_ = false;
       epoch_count_ = 0;

@@ -114,6 +114,89 @@ int32_t loop_cn0_offset(int ms) {
   return static_cast<int32_t>(std::round(256.0 * (30.0 - 10.0 * std::log10(static_cast<double>(n)))));
 }
 
+namespace {
+
+// Lock counters, then the C/N0 window and, when it completes, the estimate and code lock
+void lock_and_cn0(LoopState& st, const LoopConfig& cfg, const Dump& dump, int32_t pd, int32_t fd, bool fd_valid,
+                  bool four, int t) {
+  // Lock detectors
+  int n = cfg.lock_count == 0 ? 1 : cfg.lock_count;
+  if (std::abs(pd) <= cfg.pli_thresh) {
+    st.pcnt = std::min(st.pcnt + 1, n);
+    if (st.pcnt == n) st.lock.phase = true;
+  } else {
+    st.pcnt = std::max(st.pcnt - 1, 0);
+    if (st.pcnt == 0) st.lock.phase = false;
+  }
+  if (fd_valid) {
+    if (std::abs(fd) <= cfg.fli_thresh) {
+      st.fcnt = std::min(st.fcnt + 1, n);
+      if (st.fcnt == n) st.lock.freq = true;
+    } else {
+      st.fcnt = std::max(st.fcnt - 1, 0);
+      if (st.fcnt == 0) st.lock.freq = false;
+    }
+  }
+
+  // C/N0 window
+  int window = std::max<int>(2, cfg.cn0_window);
+  int m = bitlen(static_cast<uint64_t>(window)) - 1;
+  if (m > 7) m = 7;
+  int64_t ip = dump.corr[2][0];
+  int64_t qp = dump.corr[2][1];
+  if (st.wcnt == 0) st.wshift = std::max(0, bitlen(static_cast<uint64_t>(std::max<int64_t>(std::llabs(ip), std::llabs(qp)))) - 12);
+  int64_t c_i = sat(asr(ip, st.wshift), -32767, 32767);
+  int64_t c_q = sat(asr(qp, st.wshift), -32767, 32767);
+  if (!four) {
+    if (c_i < 0) {
+      c_i = -c_i;
+      c_q = -c_q;
+    }
+  }
+  st.sum_i += c_i;
+  st.sum_q += c_q;
+  st.sum_w = std::min<uint64_t>(st.sum_w + uint64_t(c_i * c_i + c_q * c_q), 0xFFFFFFFFull);
+  st.wcnt += 1;
+  if (st.wcnt >= (1 << m)) {
+    int64_t a_i = sat(asr(st.sum_i, m), -32767, 32767);
+    int64_t a_q = sat(asr(st.sum_q, m), -32767, 32767);
+    uint64_t nbp = uint64_t(a_i * a_i + a_q * a_q);
+    uint64_t wbp = st.sum_w >> m;
+    int s = std::max(0, bitlen(std::max(wbp, nbp)) - 18);
+    int64_t x = static_cast<int64_t>(wbp >> s);
+    int64_t y = static_cast<int64_t>(nbp >> s);
+    int64_t q;
+    if (x == 0) {
+      q = 0;
+    } else if (y >= x) {
+      q = 65536;
+    } else {
+      q = sat(cordic_linear(x, y), 0, 65536);
+    }
+    int64_t a = (q << m) - 65536;
+    int64_t b = (int64_t(1) << (m + 16)) - (q << m);
+    if (a <= 0) {
+      st.cn0 = 0;
+    } else if (b <= 0) {
+      st.cn0 = 65535;
+    } else {
+      int64_t v = int64_t(loop_log(uint64_t(a))) - loop_log(uint64_t(b)) + loop_cn0_offset(t);
+      st.cn0 = static_cast<uint16_t>(sat(v, 0, 65535));
+    }
+    if (st.cn0 >= cfg.cn0_on) {
+      st.lock.code = true;
+    } else if (st.cn0 < cfg.cn0_off) {
+      st.lock.code = false;
+    }
+    st.wcnt = 0;
+    st.sum_i = 0;
+    st.sum_q = 0;
+    st.sum_w = 0;
+  }
+}
+
+}  // namespace
+
 // Engine
 
 LoopEngine::LoopEngine() { reset(); }
@@ -163,6 +246,19 @@ LoopOutput LoopEngine::process(const Dump& dump) {
     st.sum_i = 0;
     st.sum_q = 0;
     st.sum_w = 0;
+  }
+
+  // First dump after a start: clear as a reseed does, then leave the lock and C/N0 state untouched
+  if (dump.first) {
+    st.hvalid = false;
+    st.pcnt = 0;
+    st.fcnt = 0;
+    st.lock = Lock();
+    st.wcnt = 0;
+    st.sum_i = 0;
+    st.sum_q = 0;
+    st.sum_w = 0;
+    st.cn0 = 0;
   }
 
   // Zero power
@@ -215,83 +311,12 @@ LoopOutput LoopEngine::process(const Dump& dump) {
       cd = static_cast<int32_t>(sat(asr(z + 2, 2), -16384, 16384));
     }
 
-    st.hvalid = true;
-    st.h_i = static_cast<int32_t>(p_i);
-    st.h_q = static_cast<int32_t>(p_q);
-
-    // Lock detectors
-    int n = cfg.lock_count == 0 ? 1 : cfg.lock_count;
-    if (std::abs(pd) <= cfg.pli_thresh) {
-      st.pcnt = std::min(st.pcnt + 1, n);
-      if (st.pcnt == n) st.lock.phase = true;
-    } else {
-      st.pcnt = std::max(st.pcnt - 1, 0);
-      if (st.pcnt == 0) st.lock.phase = false;
-    }
-    if (fd_valid) {
-      if (std::abs(fd) <= cfg.fli_thresh) {
-        st.fcnt = std::min(st.fcnt + 1, n);
-        if (st.fcnt == n) st.lock.freq = true;
-      } else {
-        st.fcnt = std::max(st.fcnt - 1, 0);
-        if (st.fcnt == 0) st.lock.freq = false;
-      }
-    }
-
-    // C/N0 window
-    int window = std::max<int>(2, cfg.cn0_window);
-    int m = bitlen(static_cast<uint64_t>(window)) - 1;
-    if (m > 7) m = 7;
-    int64_t ip = dump.corr[2][0];
-    int64_t qp = dump.corr[2][1];
-    if (st.wcnt == 0) st.wshift = std::max(0, bitlen(static_cast<uint64_t>(std::max<int64_t>(std::llabs(ip), std::llabs(qp)))) - 12);
-    int64_t c_i = sat(asr(ip, st.wshift), -32767, 32767);
-    int64_t c_q = sat(asr(qp, st.wshift), -32767, 32767);
-    if (!four) {
-      if (c_i < 0) {
-        c_i = -c_i;
-        c_q = -c_q;
-      }
-    }
-    st.sum_i += c_i;
-    st.sum_q += c_q;
-    st.sum_w = std::min<uint64_t>(st.sum_w + uint64_t(c_i * c_i + c_q * c_q), 0xFFFFFFFFull);
-    st.wcnt += 1;
-    if (st.wcnt >= (1 << m)) {
-      int64_t a_i = sat(asr(st.sum_i, m), -32767, 32767);
-      int64_t a_q = sat(asr(st.sum_q, m), -32767, 32767);
-      uint64_t nbp = uint64_t(a_i * a_i + a_q * a_q);
-      uint64_t wbp = st.sum_w >> m;
-      int s = std::max(0, bitlen(std::max(wbp, nbp)) - 18);
-      int64_t x = static_cast<int64_t>(wbp >> s);
-      int64_t y = static_cast<int64_t>(nbp >> s);
-      int64_t q;
-      if (x == 0) {
-        q = 0;
-      } else if (y >= x) {
-        q = 65536;
-      } else {
-        q = sat(cordic_linear(x, y), 0, 65536);
-      }
-      int64_t a = (q << m) - 65536;
-      int64_t b = (int64_t(1) << (m + 16)) - (q << m);
-      if (a <= 0) {
-        st.cn0 = 0;
-      } else if (b <= 0) {
-        st.cn0 = 65535;
-      } else {
-        int64_t v = int64_t(loop_log(uint64_t(a))) - loop_log(uint64_t(b)) + loop_cn0_offset(t);
-        st.cn0 = static_cast<uint16_t>(sat(v, 0, 65535));
-      }
-      if (st.cn0 >= cfg.cn0_on) {
-        st.lock.code = true;
-      } else if (st.cn0 < cfg.cn0_off) {
-        st.lock.code = false;
-      }
-      st.wcnt = 0;
-      st.sum_i = 0;
-      st.sum_q = 0;
-      st.sum_w = 0;
+    // Lock detectors and C/N0 window, skipped for the first dump
+    if (!dump.first) {
+      st.hvalid = true;
+      st.h_i = static_cast<int32_t>(p_i);
+      st.h_q = static_cast<int32_t>(p_q);
+      lock_and_cn0(st, cfg, dump, pd, fd, fd_valid, four, t);
     }
 
     // Carrier loop
@@ -338,6 +363,7 @@ LoopOutput LoopEngine::process(const Dump& dump) {
   rec.int_len = dump.int_len;
   rec.carr_mode = dump.carr_mode;
   rec.code_mode = dump.code_mode;
+  rec.first = dump.first;
   rec.cn0 = st.cn0;
   rec.corr = dump.corr;
   rec.phase_disc = static_cast<int16_t>(pd);

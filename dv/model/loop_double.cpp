@@ -69,6 +69,16 @@ LoopDoubleOutput LoopDouble::process(const Dump& dump) {
     st.sum_i = st.sum_q = st.sum_w = 0;
   }
 
+  // First dump after a start
+  if (dump.first) {
+    st.hvalid = false;
+    st.pcnt = st.fcnt = 0;
+    st.lock = Lock();
+    st.wcnt = 0;
+    st.sum_i = st.sum_q = st.sum_w = 0;
+    st.cn0 = 0;
+  }
+
   bool zero_power = true;
   for (const auto& tap : dump.corr) zero_power = zero_power && tap[0] == 0 && tap[1] == 0;
   out.zero_power = zero_power;
@@ -97,64 +107,68 @@ LoopDoubleOutput LoopDouble::process(const Dump& dump) {
     double m_e = std::hypot(e_i, e_q);
     double m_l = std::hypot(l_i, l_q);
     double cd = m_e + m_l > 0 ? 16384.0 * (m_e - m_l) / (m_e + m_l) : 0.0;
-    st.hvalid = true;
-    st.h_i = p_i;
-    st.h_q = p_q;
     out.phase_disc = pd_cycles;
     out.freq_disc = fd * 1000.0 / 65536.0;
     out.code_disc = cd / 16384.0;
 
-    // Lock detectors
-    int n = cfg.lock_count == 0 ? 1 : cfg.lock_count;
-    if (std::fabs(pd) <= cfg.pli_thresh) {
-      st.pcnt = std::min(st.pcnt + 1, n);
-      if (st.pcnt == n) st.lock.phase = true;
-    } else {
-      st.pcnt = std::max(st.pcnt - 1, 0);
-      if (st.pcnt == 0) st.lock.phase = false;
-    }
-    if (fd_valid) {
-      if (std::fabs(fd) <= cfg.fli_thresh) {
-        st.fcnt = std::min(st.fcnt + 1, n);
-        if (st.fcnt == n) st.lock.freq = true;
-      } else {
-        st.fcnt = std::max(st.fcnt - 1, 0);
-        if (st.fcnt == 0) st.lock.freq = false;
-      }
-    }
+    // Lock detectors and C/N0, skipped for the first dump
+    if (!dump.first) {
+      st.hvalid = true;
+      st.h_i = p_i;
+      st.h_q = p_q;
 
-    // Narrowband-to-wideband power ratio over M dumps
-    int window = std::max<int>(2, cfg.cn0_window);
-    int m = 1;
-    while ((2 << m) <= window && m < 7) ++m;
-    int len = 1 << m;
-    double c_i = p_i, c_q = p_q;
-    if (!four && c_i < 0) {
-      c_i = -c_i;
-      c_q = -c_q;
-    }
-    st.sum_i += c_i;
-    st.sum_q += c_q;
-    st.sum_w += c_i * c_i + c_q * c_q;
-    if (++st.wcnt >= len) {
-      double nbp = (st.sum_i * st.sum_i + st.sum_q * st.sum_q) / (len * double(len));
-      double wbp = st.sum_w / len;
-      double mu = wbp > 0 ? len * nbp / wbp : 0;
-      if (mu <= 1.0) {
-        st.cn0 = 0;
-      } else if (mu >= len) {
-        st.cn0 = 255.99;
+      // Phase and frequency lock
+      int n = cfg.lock_count == 0 ? 1 : cfg.lock_count;
+      if (std::fabs(pd) <= cfg.pli_thresh) {
+        st.pcnt = std::min(st.pcnt + 1, n);
+        if (st.pcnt == n) st.lock.phase = true;
       } else {
-        st.cn0 = 10.0 * std::log10((mu - 1.0) / (len - mu) / (1e-3 * t));
-        st.cn0 = std::min(std::max(st.cn0, 0.0), 255.99);
+        st.pcnt = std::max(st.pcnt - 1, 0);
+        if (st.pcnt == 0) st.lock.phase = false;
       }
-      if (st.cn0 * 256.0 >= cfg.cn0_on) {
-        st.lock.code = true;
-      } else if (st.cn0 * 256.0 < cfg.cn0_off) {
-        st.lock.code = false;
+      if (fd_valid) {
+        if (std::fabs(fd) <= cfg.fli_thresh) {
+          st.fcnt = std::min(st.fcnt + 1, n);
+          if (st.fcnt == n) st.lock.freq = true;
+        } else {
+          st.fcnt = std::max(st.fcnt - 1, 0);
+          if (st.fcnt == 0) st.lock.freq = false;
+        }
       }
-      st.wcnt = 0;
-      st.sum_i = st.sum_q = st.sum_w = 0;
+
+      // Narrowband-to-wideband power ratio over M dumps
+      int window = std::max<int>(2, cfg.cn0_window);
+      int m = 1;
+      while ((2 << m) <= window && m < 7) ++m;
+      int len = 1 << m;
+      double c_i = p_i, c_q = p_q;
+      if (!four && c_i < 0) {
+        c_i = -c_i;
+        c_q = -c_q;
+      }
+      st.sum_i += c_i;
+      st.sum_q += c_q;
+      st.sum_w += c_i * c_i + c_q * c_q;
+      if (++st.wcnt >= len) {
+        double nbp = (st.sum_i * st.sum_i + st.sum_q * st.sum_q) / (len * double(len));
+        double wbp = st.sum_w / len;
+        double mu = wbp > 0 ? len * nbp / wbp : 0;
+        if (mu <= 1.0) {
+          st.cn0 = 0;
+        } else if (mu >= len) {
+          st.cn0 = 255.99;
+        } else {
+          st.cn0 = 10.0 * std::log10((mu - 1.0) / (len - mu) / (1e-3 * t));
+          st.cn0 = std::min(std::max(st.cn0, 0.0), 255.99);
+        }
+        if (st.cn0 * 256.0 >= cfg.cn0_on) {
+          st.lock.code = true;
+        } else if (st.cn0 * 256.0 < cfg.cn0_off) {
+          st.lock.code = false;
+        }
+        st.wcnt = 0;
+        st.sum_i = st.sum_q = st.sum_w = 0;
+      }
     }
 
     // Carrier loop

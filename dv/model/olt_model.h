@@ -95,6 +95,7 @@ struct DumpRecord {
   uint8_t int_len = 0;
   bool carr_mode = false;  // true: firmware
   bool code_mode = false;
+  bool first = false;
   uint16_t cn0 = 0;
   std::array<std::array<int32_t, 2>, kNumTaps> corr{};  // [tap][0 = I, 1 = Q]
   int16_t phase_disc = 0;
@@ -473,6 +474,7 @@ struct Dump {
   bool disc_four_quadrant = false;
   bool carr_mode = false;
   bool code_mode = false;
+  bool first = false;  // integration that began at the start sample
   LoopConfig loop;
 };
 
@@ -575,6 +577,7 @@ class Channel {
   uint64_t arm_frame_ = 0;
   uint64_t last_commit_ = kNoCommit;
   uint64_t start_sample_ = 0;
+  bool first_pending_ = false;
 
   uint32_t theta_ = 0;
   int32_t carr_cycles_ = 0;

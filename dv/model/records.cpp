@@ -46,7 +46,7 @@ std::array<uint64_t, 8> DumpRecord::pack() const {
   w[0] = count;
   w[1] = place(channel, 0, 7) | place(saturated, 7, 1) | lock_bits(lock, 8) | place(zero_power, 11, 1) |
          place(carr_gen, 12, 4) | place(code_gen, 16, 4) | place(int_len, 20, 5) | place(carr_mode, 25, 1) |
-         place(code_mode, 26, 1) | place(cn0, 32, 16);
+         place(code_mode, 26, 1) | place(first, 27, 1) | place(cn0, 32, 16);
 
   // Pack ten 24-bit values from bit 0 of word 2
   for (int k = 0; k < 2 * kNumTaps; ++k) {
@@ -75,6 +75,7 @@ DumpRecord DumpRecord::unpack(const std::array<uint64_t, 8>& w) {
   r.int_len = field(w[1], 20, 5);
   r.carr_mode = field(w[1], 25, 1);
   r.code_mode = field(w[1], 26, 1);
+  r.first = field(w[1], 27, 1);
   r.cn0 = field(w[1], 32, 16);
   for (int k = 0; k < 2 * kNumTaps; ++k) {
     uint64_t value = 0;
@@ -96,7 +97,7 @@ std::string DumpRecord::to_string() const {
   std::ostringstream s;
   s << "dump ch " << int(channel) << " count " << count << " sat " << saturated << " lock " << lock.phase
     << lock.freq << lock.code << " zp " << zero_power << " gen " << int(carr_gen) << "/" << int(code_gen)
-    << " int " << int(int_len) << " modes " << carr_mode << code_mode << " cn0 " << cn0 << " corr";
+    << " int " << int(int_len) << " modes " << carr_mode << code_mode << " first " << first << " cn0 " << cn0 << " corr";
   for (int t = 0; t < kNumTaps; ++t) s << " (" << corr[t][0] << "," << corr[t][1] << ")";
   s << " disc " << phase_disc << "/" << freq_disc << "/" << code_disc << " rates " << carr_rate << "/"
     << code_rate;

@@ -293,6 +293,7 @@ void test_top_weak_disc(Harness& harness, const RunOptions& options) {
       dump.int_len = record.int_len;
       dump.carr_mode = record.carr_mode;
       dump.code_mode = record.code_mode;
+      dump.first = record.first;
       dump.disc_four_quadrant = harness.shadow[c].start.disc_four_quadrant;
       dump.code_ms = harness.shadow[c].update.code_ms;
       dump.loop = harness.shadow[c].update.loop;

@@ -165,6 +165,66 @@ MODEL_TEST(loop_zero_power_rule) {
   CHECK(ref.zero_power && !ref.carr_apply && ref.phase_disc == 0);
 }
 
+MODEL_TEST(loop_first_dump_left_out) {
+  // A short, weak first dump is run through the loops but leaves the lock and C/N0 state clear
+  LoopEngine engine;
+  Dump first = prompt_dump(3000, 2500);
+  first.first = true;
+  first.disc_four_quadrant = true;
+  LoopOutput out = engine.process(first);
+  CHECK(out.record.first);
+  CHECK(out.record.phase_disc != 0);
+  CHECK_EQ(out.record.freq_disc, 0);
+  CHECK(out.update.carr_apply && out.update.code_apply);
+  CHECK(out.update.carr_rate != first.carr_rate);
+  CHECK(!out.update.lock.phase && !out.update.lock.freq && !out.update.lock.code);
+  CHECK_EQ(out.update.cn0, 0);
+  LoopState st = engine.state(7);
+  CHECK(!st.hvalid);
+  CHECK_EQ(st.pcnt, 0);
+  CHECK_EQ(st.fcnt, 0);
+  CHECK_EQ(st.wcnt, 0);
+  CHECK_EQ(st.sum_w, 0u);
+
+  // The next dump opens the window and counts phase lock, with FD taken as zero
+  Dump second = prompt_dump(20000, 0);
+  second.disc_four_quadrant = true;
+  out = engine.process(second);
+  CHECK(!out.record.first);
+  CHECK_EQ(out.record.freq_disc, 0);
+  CHECK_EQ(engine.state(7).pcnt, 1);
+  CHECK_EQ(engine.state(7).fcnt, 0);
+  CHECK_EQ(engine.state(7).wcnt, 1);
+  CHECK_EQ(engine.state(7).wshift, bitlen(20000) - 12);
+  CHECK(engine.state(7).hvalid);
+
+  // A first dump on a running channel clears lock and C/N0 whatever the loop modes
+  for (int k = 0; k < 40; ++k) engine.process(second);
+  CHECK(engine.state(7).lock.phase && engine.state(7).cn0 > 0);
+  Dump again = second;
+  again.first = true;
+  again.carr_mode = again.code_mode = true;
+  out = engine.process(again);
+  CHECK(!out.update.carr_apply && !out.update.code_apply);
+  CHECK(!out.update.lock.phase && !out.update.lock.code);
+  CHECK_EQ(out.update.cn0, 0);
+
+  // A zero-power first dump leaves the same state
+  Dump zero = second;
+  zero.first = true;
+  for (auto& tap : zero.corr) tap = {0, 0};
+  out = engine.process(zero);
+  CHECK(out.record.zero_power && out.record.first);
+  CHECK_EQ(out.update.cn0, 0);
+  CHECK_EQ(engine.state(7).wcnt, 0);
+
+  // The record carries the bit in word 1, bit 27
+  DumpRecord record;
+  record.first = true;
+  CHECK_EQ(record.pack()[1], uint64_t(1) << 27);
+  CHECK(DumpRecord::unpack(record.pack()).first);
+}
+
 MODEL_TEST(loop_lock_counters) {
   LoopEngine engine;
   Dump in_phase = prompt_dump(20000, 0);
