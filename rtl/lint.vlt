@@ -6,8 +6,31 @@ lint_off -rule UNUSEDPARAM -file "*olt_pkg.sv"
 // Assertions sample the reset in disable iff, which is not a second flop reset
 lint_off -rule SYNCASYNCNET
 
-// Loop pipeline contexts carry each field only through the stages that use it, and struct ports are read in part
-lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/*.sv"
+// The loop engine's only register is read-only, so write data is never used
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop.sv" -match "*'csr_req_i'*"
+
+// Loop configuration words are read in part: the RAM output gives CODE_MS and CN0_WINDOW only,
+// the lock detectors take the thresholds and the filter the gains
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop.sv" -match "*'cfg_rdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_lock_cn0.sv" -match "*'cfg_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop_filter.sv" -match "*'cfg_i'*"
+
+// The filter takes the modes and rates of the dump, and its activity test reads two context fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop_filter.sv" -match "*'dump_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop_filter.sv" -match "*'stage'*"
+
+// The C/N0 ratio uses the CORDIC quotient only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_lock_cn0.sv" -match "*'cordic_rsp_i'*"
+
+// Rounding and scaling drop bits by design: the angle keeps bits 17:2 of the rounded z, FD and CD
+// keep 16 bits, a square of two 16-bit values fits 33 bits, the logarithm takes a 6-bit mantissa
+// and a gain term fits 32 bits for every field value
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_cordic.sv" -match "*'z_round'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop_disc.sv" -match "*'rounded'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop_disc.sv" -match "*'quotient'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_lock_cn0.sv" -match "*'product'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_lock_cn0.sv" -match "*'fraction'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop_pkg.sv" -match "*'shifted'*"
 
 // Macro selects the macro mapping, which only the synthesis build compiles
 lint_off -rule UNUSEDPARAM -file "*rtl/common/olt_ram_*.sv" -match "*'Macro'*"
