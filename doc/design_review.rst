@@ -462,3 +462,61 @@ in the same way before its RTL.
      - The gap counts the frames the resampler sees, and a search that
        meets a restart finishes with ``STATUS.RESTART`` set and no hand-off.
      - ``acq_test`` (cases ``dwell_restart`` and ``start_stopped``)
+
+First dump and pipeline clock gate
+----------------------------------
+
+The change that leaves the first dump after a start out of the lock
+detectors and the C/N0 window, and the clock gate on the loop engine's
+pipeline, were reviewed in the same way before their RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 39
+     - A channel starts in mid-period (``START_CHIP`` not 0 or
+       ``START_EPOCH`` not 0), so its first integration spans a fraction of
+       ``INT_LEN`` code periods. Its small prompt sets the window shift, and
+       one dump of a different amplitude in the window lowers the
+       narrowband-to-wideband ratio. Signals of 47 and 48 dB-Hz read
+       33 dB-Hz and code lock fails.
+     - high
+     - The lanes mark the integration that begins at the start sample, and
+       the dump carries the first bit. The loop engine leaves that dump out
+       of the C/N0 window and the lock counters. Scaling it by its length
+       was not chosen, because the length is not known to the engine and
+       the leave-out is exact.
+     - ``loop_test`` (``first_dump``, ``random``), ``top_jammer_band1``
+   * - 40
+     - The second dump's ``FD`` uses the first dump's prompt as history,
+       but the centres of the two integrations are less than ``t`` apart,
+       so ``FD`` is too small and may pass ``FLI_THRESH``.
+     - medium
+     - A first dump stores no FLL history, so the second dump has ``FD``
+       zero and leaves the frequency lock counter alone.
+     - ``loop_test`` (``first_dump``)
+   * - 41
+     - A channel with both loops in firmware is stopped and started on
+       another signal. Neither loop reseeds, so the C/N0 window and lock
+       counters of the old signal carry into the new run.
+     - medium
+     - A first dump clears the FLL history, lock counters and flags, the
+       C/N0 window and ``cn0`` whatever the loop modes.
+     - ``loop_test`` (``random``, first bit with random modes)
+   * - 42
+     - A dump is offered in the cycle in which the last stage empties and
+       the clock gate would close, or a gated pipeline misses the accept
+       edge and adds a cycle to every latency.
+     - high
+     - The enable is ``dump_valid_i`` or any valid stage, and the gate's
+       latch takes it while the clock is low, so the accept edge passes.
+       ``gate_open_a`` and the ``gate_hold_*_a`` assertions check the gate
+       on the free clock.
+     - ``loop_test`` (``config`` offers dumps in every grid phase),
+       ``make latency_target``

@@ -251,6 +251,8 @@ package olt_pkg;
     logic [CfgSelectWidth-1:0] cfg_select;
     // Last dump before a commit
     logic commit;
+    // Integration that began at the start sample
+    logic first;
   } olt_dump_t;
 
   // Loop configuration written into the loop engine by a descriptor fetch
@@ -292,7 +294,8 @@ package olt_pkg;
     olt_corr_t [NumTaps-1:0] corr;
     logic [15:0] rsvd1;
     logic [Cn0Width-1:0] cn0;
-    logic [4:0] rsvd0;
+    logic [3:0] rsvd0;
+    logic first;
     olt_loop_mode_e code_mode;
     olt_loop_mode_e carr_mode;
     logic [EpochWidth-1:0] int_len;

@@ -48,7 +48,7 @@ behavioural arrays, which read the old word when a read and a write meet.
      - 1R1W
      - Three entries a channel in ``olt_loop``
    * - Dump queue
-     - 8 x 12 x 394
+     - 8 x 12 x 396
      - 1 each
      - One store per lane, one entry per slot
    * - Measurement latch
@@ -203,10 +203,11 @@ Dump queue
 A dump entry carries only what ``olt_loop`` uses: the sample count, the ten
 correlations and the saturation flag, both generation counts and rates,
 ``INT_LEN``, the discriminator type, both loop modes, the configuration
-selector and the ``commit`` flag (394 bits). Each lane writes its dumps into
-its own one-port store of 12 entries (two ``fakeram7_64x256``), one slot per
-cycle, in the stage that decides the dump. A 96-entry order FIFO of slot and
-lane mask (12 bits a row, flops) records the order as before.
+selector, the ``commit`` flag and the first bit (396 bits). Each lane
+writes its dumps into its own one-port store of 12 entries (two
+``fakeram7_64x256``), one slot per cycle, in the stage that decides the
+dump. A 96-entry order FIFO of slot and lane mask (12 bits a row, flops)
+records the order as before.
 
 The output side reads the head's lowest remaining lane at that slot and
 presents the entry one cycle later. A lane write has priority over a read of

@@ -181,10 +181,11 @@ never happens after reset.
      - Code source, memory and secondary slots, code and secondary lengths,
        LFSR taps, stages, initial states and reset chips
    * - ``acc``
-     - 241
+     - 242
      - stage 2
      - stage 5
-     - Ten 24-bit accumulators and the saturation flag
+     - Ten 24-bit accumulators, the saturation flag and the first bit (set
+       by a load, cleared by a dump)
    * - ``upd``
      - 15
      - stage 3
@@ -378,7 +379,7 @@ from stage 2.
 Dump queue
 ~~~~~~~~~~
 
-A dumping channel writes its ``olt_dump_t`` (394 bits) into its own entry
+A dumping channel writes its ``olt_dump_t`` (396 bits) into its own entry
 of the lane's dump store. Each lane has one store, a one-port RAM of 12
 entries (``olt_ram_1p`` with ``Macro`` set, two ``fakeram7_64x256`` in the
 synthesis build), and all lanes write on the same slot in a cycle. In the

@@ -11,6 +11,7 @@ module olt_lock_cn0
     input  logic                             start_i,
     input  olt_corr_t                        prompt_i,
     input  logic                             zero_i,
+    input  logic                             first_i,
     input  olt_disc_e                        disc_i,
     input  logic            [           7:0] cn0_window_i,
     input  olt_lock_state_t                  state_i,
@@ -102,6 +103,7 @@ module olt_lock_cn0
     step = '0;
     first = '0;
     first.zero = zero_i;
+    first.first_dump = first_i;
     first.disc = disc_i;
     first.st = state_i;
     first.raw_i = prompt_i.i;
@@ -146,7 +148,8 @@ module olt_lock_cn0
     // Pick the window shift and remove the data sign
     window_i = stage_q[2].ci;
     window_q = stage_q[2].cq;
-    if ((stage_q[2].window_start || time_change_i) && !stage_q[2].zero) begin
+    if ((stage_q[2].window_start || time_change_i) && !stage_q[2].zero &&
+        !stage_q[2].first_dump) begin
       window_i = stage_q[2].fresh_ci;
       window_q = stage_q[2].fresh_cq;
       stage_d[3].st.wshift = stage_q[2].fresh_shift;
@@ -158,8 +161,8 @@ module olt_lock_cn0
       stage_d[3].cq = window_i[NormWidth-1] ? -window_q : window_q;
     end
 
-    // Add to the window sums
-    if (!stage_q[3].zero) begin
+    // Add to the window sums, leaving out the first dump after a start
+    if (!stage_q[3].zero && !stage_q[3].first_dump) begin
       stage_d[4].st.sum_i = stage_q[3].st.sum_i + SumWidth'(stage_q[3].ci);
       stage_d[4].st.sum_q = stage_q[3].st.sum_q + SumWidth'(stage_q[3].cq);
     end
@@ -167,7 +170,7 @@ module olt_lock_cn0
     stage_d[7].square_sum = 33'(stage_q[6].square_i) + 33'(product);
     count_next = 9'(stage_q[7].st.wcnt) + 9'd1;
     power_next = 33'(stage_q[7].st.power) + stage_q[7].square_sum;
-    if (!stage_q[7].zero) begin
+    if (!stage_q[7].zero && !stage_q[7].first_dump) begin
       stage_d[8].st.wcnt  = 8'(count_next);
       stage_d[8].st.power = power_next[PowerWidth] ? '1 : power_next[PowerWidth-1:0];
       stage_d[8].complete = (count_next >= (9'd1 << stage_q[7].window_log));
@@ -257,7 +260,7 @@ module olt_lock_cn0
       stage_d[StageLock+1].st.pcnt = '0;
       stage_d[StageLock+1].st.fcnt = '0;
       stage_d[StageLock+1].st.lock = '0;
-    end else begin
+    end else if (!stage_q[StageLock].first_dump) begin
       step = step_lock(
         stage_q[StageLock].st.pcnt,
         stage_q[StageLock].st.lock.phase,

@@ -293,7 +293,7 @@ module olt_loop
     code_reseed = (dump_q.code_mode == LoopHardware) &&
         (!chan_valid || (dump_q.code_gen != state_rdata.code_gen) ||
          (state_rdata.code_mode == LoopFirmware));
-    clear_all = !chan_valid || carr_reseed || code_reseed;
+    clear_all = !chan_valid || carr_reseed || code_reseed || dump_q.first;
 
     hist_eff.hvalid = state_rdata.hvalid && !clear_all && !zero_power;
     hist_eff.hist_i = state_rdata.hist_i;
@@ -359,6 +359,7 @@ module olt_loop
       .start_i           (valid_q[0]),
       .prompt_i          (dump_q.corr[TapPrompt]),
       .zero_i            (zero_power),
+      .first_i           (dump_q.first),
       .disc_i            (dump_q.disc),
       .cn0_window_i      (cfg_rdata.cn0_window),
       .state_i           (lock_eff),
@@ -414,7 +415,7 @@ module olt_loop
     state_wdata.acc = integ_final.acc;
     state_wdata.cint = integ_final.cint;
     state_wdata.cref = integ_final.cref;
-    state_wdata.hvalid = hist_final.hvalid;
+    state_wdata.hvalid = hist_final.hvalid && !buffer_rdata.first;
     state_wdata.hist_i = hist_final.hist_i;
     state_wdata.hist_q = hist_final.hist_q;
     state_wdata.pcnt = lock_final.pcnt;
@@ -488,6 +489,7 @@ module olt_loop
       rec_q.saturated <= buffer_rdata.saturated;
       rec_q.lock <= lock_final.lock;
       rec_q.zero_power <= stage_q[StageWrite].zero;
+      rec_q.first <= buffer_rdata.first;
       rec_q.carr_gen <= buffer_rdata.carr_gen;
       rec_q.code_gen <= buffer_rdata.code_gen;
       rec_q.int_len <= buffer_rdata.int_len;

@@ -153,6 +153,7 @@ package olt_loop_pkg;
   // Lock and C/N0 pipeline context
   typedef struct packed {
     logic zero;
+    logic first_dump;
     olt_disc_e disc;
     logic [EpochWidth-1:0] integration_time;
     logic [2:0] window_log;

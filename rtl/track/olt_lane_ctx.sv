@@ -96,9 +96,13 @@ module olt_lane_ctx
   assign stage_slot = {slot_q, slot_i};
   assign stage_slot_o = stage_slot;
 
-  // Stage 5: clear the accumulators at a load or a dump
+  // Stage 5: clear the accumulators at a load or a dump, and mark the integration a load begins
   assign acc_we = s5_valid_i && (s5_load_i || s5_run_i);
-  assign acc_wdata = (s5_load_i || s5_last_i) ? '0 : s5_acc_i;
+
+  always_comb begin
+    acc_wdata = (s5_load_i || s5_last_i) ? '0 : s5_acc_i;
+    acc_wdata.first = s5_load_i || (!s5_last_i && s5_acc_i.first);
+  end
 
   // Stage 6: write back a running pass or a load
   logic s6_start_ok;

@@ -107,6 +107,7 @@ module olt_lane_out
     dump_o.count = s5_count_i;
     dump_o.corr = s5_acc_i.corr;
     dump_o.saturated = s5_acc_i.saturated;
+    dump_o.first = s5_acc_i.first;
     dump_o.carr_gen = s5_carr_gen_i;
     dump_o.code_gen = s5_code_gen_i;
     dump_o.carr_rate = s5_carr_rate_i;

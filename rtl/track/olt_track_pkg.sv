@@ -99,6 +99,7 @@ package olt_track_pkg;
 
   // Accumulators and the saturation flag of the running integration
   typedef struct packed {
+    logic first;
     logic saturated;
     olt_corr_t [NumTaps-1:0] corr;
   } olt_ctx_acc_t;

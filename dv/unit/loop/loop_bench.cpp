@@ -155,6 +155,7 @@ void Bench::drive() {
     top_->dump_code_mode_i = d.code_mode;
     top_->dump_cfg_select_i = item.select;
     top_->dump_commit_i = item.commit;
+    top_->dump_first_i = d.first;
   }
   rec_ready_now_ = std::uniform_real_distribution<double>(0, 1)(ready_rng_) < rec_ready_rate_;
   top_->rec_ready_i = rec_ready_now_;

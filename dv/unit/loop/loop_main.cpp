@@ -309,8 +309,12 @@ Dump random_dump(int channel, uint64_t count, std::mt19937_64& rng, std::map<int
   Dump d;
   auto it = last.find(channel);
   bool have = it != last.end();
+  uint8_t carr_gen = 0;
+  uint8_t code_gen = 0;
   if (have) {
     d = it->second;
+    carr_gen = d.carr_gen;
+    code_gen = d.code_gen;
   } else {
     d.loop.pll_k1 = word(rng);
     d.loop.pll_k2 = word(rng);
@@ -342,6 +346,8 @@ Dump random_dump(int channel, uint64_t count, std::mt19937_64& rng, std::map<int
   }
   if (pick(rng) < 3) d.carr_gen = word(rng) & 0xF;
   if (pick(rng) < 3) d.code_gen = word(rng) & 0xF;
+  // A start advances both generation counts, and its first dump carries the first bit
+  d.first = !have || (d.carr_gen != carr_gen && d.code_gen != code_gen);
   if (pick(rng) < 5) d.carr_mode = !d.carr_mode;
   if (pick(rng) < 5) d.code_mode = !d.code_mode;
   if (pick(rng) < 2) d.loop.cn0_window = word(rng);
@@ -367,6 +373,52 @@ Dump random_dump(int channel, uint64_t count, std::mt19937_64& rng, std::map<int
   }
   last[channel] = d;
   return d;
+}
+
+void test_first_dump() {
+  std::printf("test first_dump: the first dump after a start stays out of lock and C/N0\n");
+  Bench b("first_dump");
+  b.reset();
+  std::mt19937_64 rng(14);
+  constexpr int kDumps = 70;
+
+  // Run the same dumps on two channels after different first dumps: a short one off phase on
+  // channel 40 and a full one on channel 41
+  std::vector<Dump> rest;
+  for (int k = 1; k < kDumps; k++) rest.push_back(signal_dump(0, k, 20000, 0.01, 200, rng));
+  std::vector<Dump> short_start{signal_dump(40, 0, 2500, 0.2, 200, rng)};
+  std::vector<Dump> full_start{signal_dump(41, 0, 20000, 0.01, 200, rng)};
+  short_start[0].first = true;
+  full_start[0].first = true;
+  for (Dump d : rest) {
+    d.channel = 40;
+    short_start.push_back(d);
+    d.channel = 41;
+    full_start.push_back(d);
+  }
+  run_sequence(b, short_start);
+  run_sequence(b, full_start);
+
+  // Compare lock, C/N0 and FD after the first dump across the two channels
+  bool same = true;
+  for (int k = 1; k < kDumps; k++) {
+    const auto& x = b.results[k];
+    const auto& y = b.results[kDumps + k];
+    same = same && x.update.cn0 == y.update.cn0 && x.update.lock.phase == y.update.lock.phase &&
+           x.update.lock.freq == y.update.lock.freq && x.update.lock.code == y.update.lock.code &&
+           x.record.freq_disc == y.record.freq_disc;
+  }
+  const auto& head = b.results[0];
+  std::printf("  C/N0 %.2f dB-Hz after %d dumps on both channels, first records %d%d\n",
+              b.results[kDumps - 1].update.cn0 / 256.0, kDumps, head.record.first, b.results[kDumps].record.first);
+  check(same, "lock, C/N0 and FD after the first dump do not depend on it");
+  check(head.record.first && !b.results[1].record.first, "only the first record carries the first bit");
+  check(head.update.cn0 == 0 && !head.update.lock.phase && !head.update.lock.freq && !head.update.lock.code,
+        "first update reports no lock and no C/N0");
+  check(b.results[1].record.freq_disc == 0, "the first dump leaves no FLL history");
+  check(b.results[15].update.cn0 == 0 && b.results[16].update.cn0 != 0,
+        "a 16-dump window closes on the 16th dump after the first");
+  report(b, "first_dump");
 }
 
 void test_config() {
@@ -570,6 +622,7 @@ int main(int argc, char** argv) {
       {"fli_thresh", test_fli_thresh},
       {"weak", test_weak},
       {"reseed", test_return_to_hardware},
+      {"first_dump", test_first_dump},
       {"config", test_config},
       {"throughput", test_throughput},
       {"soft_reset", test_soft_reset},
@@ -580,8 +633,8 @@ int main(int argc, char** argv) {
   if (test == "pll") return loop_tb::run_pll_target(seed);
   if (test == "all") {
     for (auto& name : {"tracking", "zero_power", "firmware", "generation", "int_len", "integration_time",
-                       "fli_thresh", "weak", "reseed", "config", "throughput", "soft_reset", "hard_reset",
-                       "registers"})
+                       "fli_thresh", "weak", "reseed", "first_dump", "config", "throughput", "soft_reset",
+                       "hard_reset", "registers"})
       tests[name]();
     for (uint64_t s : {1, 2, 3}) test_random(s, 20000);
   } else if (tests.count(test)) {

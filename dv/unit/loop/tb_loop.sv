@@ -23,6 +23,7 @@ module tb_loop
     input  logic                          dump_code_mode_i,
     input  logic [    CfgSelectWidth-1:0] dump_cfg_select_i,
     input  logic                          dump_commit_i,
+    input  logic                          dump_first_i,
     input  logic                          cfg_write_valid_i,
     input  logic [      ChannelWidth-1:0] cfg_write_channel_i,
     input  logic [    CfgSelectWidth-1:0] cfg_write_select_i,
@@ -77,6 +78,7 @@ module tb_loop
     dump.code_mode = olt_loop_mode_e'(dump_code_mode_i);
     dump.cfg_select = dump_cfg_select_i;
     dump.commit = dump_commit_i;
+    dump.first = dump_first_i;
   end
 
   // Assemble the configuration write
