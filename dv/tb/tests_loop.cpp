@@ -108,7 +108,7 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
   bring_up(harness);
   const uint64_t start = 3000;
 
-  // Satellites with chip 16 to 47 at the start sample, so the first integration is nearly whole
+  // Satellites with chip 16 to 47 at the start sample, so the first code period is nearly whole
   std::vector<int> sats;
   for (int k = 0; k < kE1Sats; k++) {
     SatelliteConfig sat;
@@ -141,6 +141,8 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
       desc[c] = harness.generator.descriptor_for(sats[k], start, k);
       desc[c].start.disc_four_quadrant = true;
       desc[c].update.int_len = uint8_t(group.int_len);
+      // The 8 ms channels start on their second code period, so every group dumps first at 4 ms
+      desc[c].start.start_epoch = uint8_t(group.int_len - 1);
       desc[c].update.code_ms = kE1CodeMs;
       desc[c].update.spacing = 4;
       desc[c].update.loop = loop_gains(t, 10.0, 2.0, 1.0, 4.3);
@@ -156,8 +158,8 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
   harness.log.info("96 channels started for sample %llu, frame now %llu", (unsigned long long)start,
                    (unsigned long long)harness.current_frame());
 
-  // Four dumps of 4 ms and two of 8 ms
-  uint64_t end = start + 16 * kFramesPerMs;
+  // The first dump is left out of the lock and C/N0 state, then four of 4 ms or two of 8 ms follow
+  uint64_t end = start + 20 * kFramesPerMs;
   for (uint64_t frame = start + 2 * kFramesPerMs; frame < end; frame += 2 * kFramesPerMs) {
     run_to_frame(harness, frame);
     harness.log.info("frame %llu, %llu dump records matched", (unsigned long long)frame,
@@ -165,9 +167,9 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
   }
   run_to_frame(harness, end + 200);
   harness.settle_and_check();
-  if (harness.dump_matches < uint64_t(2 * kE1Sats * 4 + 2 * kE1Sats * 2)) {
+  if (harness.dump_matches < uint64_t(2 * kE1Sats * 5 + 2 * kE1Sats * 3)) {
     harness.log.error("%llu dump records matched, expected %d", (unsigned long long)harness.dump_matches,
-                      2 * kE1Sats * 4 + 2 * kE1Sats * 2);
+                      2 * kE1Sats * 5 + 2 * kE1Sats * 3);
   }
 
   // C/N0 and FD against truth, group by group
@@ -193,7 +195,8 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
       for (size_t n = 0; n < dumps.size(); n++) {
         const DumpRecord& dump = dumps[n];
         int32_t rate_during = n == 0 ? desc[c].update.carr_rate : dumps[n - 1].carr_rate;
-        if (n >= 1) {
+        // FD starts at dump 2, because the first dump leaves the FLL history clear
+        if (n >= 2) {
           // Prompts n - 1 and n sit half an integration either side of the boundary
           double truth_error = truth_hz - 0.5 * (rate_hz(rate_before) + rate_hz(rate_during));
           double error = dump.freq_disc * kHzPerFdUnit - truth_error;
@@ -205,10 +208,10 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
         }
         rate_before = rate_during;
       }
-      if (!group.carrier_firmware && int(dumps.size()) >= window) {
-        const DumpRecord& last = dumps[window - 1];
+      if (!group.carrier_firmware && int(dumps.size()) > window) {
+        const DumpRecord& last = dumps[window];
         if (last.cn0 == 0 || last.cn0 == 65535) {
-          harness.log.error("channel %d: C/N0 0x%04x at the end of its first window", c, last.cn0);
+          harness.log.error("channel %d: C/N0 0x%04x at the end of its first full window", c, last.cn0);
         } else {
           inverse_sum += std::pow(10.0, -last.cn0 / 2560.0);
           windows++;
@@ -225,10 +228,10 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
     }
     if (group.carrier_firmware) continue;
 
-    // C/N0 of the first window. The noise term of (mu - 1) / (M - mu) is chi-square with
-    // 2 (M - 1) degrees of freedom, so the mean of the inverse linear estimates over the
-    // satellites is unbiased, with a relative deviation of 1 / sqrt(satellites x (M - 1)),
-    // and 10 % more for the signal term; 3 sigma is allowed. Below the truth, the correlator
+    // C/N0 of the first full window, after the first dump. The noise term of (mu - 1) / (M - mu)
+    // is chi-square with 2 (M - 1) degrees of freedom, so the mean of the inverse linear
+    // estimates over the satellites is unbiased, with a relative deviation of
+    // 1 / sqrt(satellites x (M - 1)), and 10 % more for the signal term; 3 sigma is allowed. Below the truth, the correlator
     // loses 0.51 dB (7-level samples at 0.5 sigma steps and the carrier table), and the other
     // 23 satellites leak into each dump: random 4,092-chip codes leak 1/4,092 of their power
     // each when their chips line up, 23 x 126 / 4,092 of the thermal noise of a 4 ms dump
@@ -387,9 +390,10 @@ void test_top_fli_thresh(Harness& harness, const RunOptions& options) {
       continue;
     }
 
-    // LOCK_COUNT 2: phase lock from dump 2, frequency lock from dump 3 (FD starts at dump 2)
-    const char* want_phase = c == 1 ? "0000000" : "0111111";
-    const char* want_frequency = c == 0 ? "0011100" : "0011111";
+    // LOCK_COUNT 2 and the first dump counted in neither: phase lock from dump 2, frequency lock
+    // from dump 3 (FD starts at dump 2)
+    const char* want_phase = c == 1 ? "0000000" : "0011111";
+    const char* want_frequency = c == 0 ? "0001100" : "0001111";
     if (phase.substr(0, 7) != want_phase) harness.log.error("channel %d: phase lock %s, expected %s", c, phase.c_str(), want_phase);
     if (frequency.substr(0, 7) != want_frequency) {
       harness.log.error("channel %d: frequency lock %s, expected %s", c, frequency.c_str(), want_frequency);
@@ -450,13 +454,137 @@ void test_regs_upd_time(Harness& harness, const RunOptions& options) {
   expect_eq(harness, apb.read(kIrqStatus), 0, "IRQ_STATUS after refusals");
 }
 
+// Three C/N0 groups of 10,230-chip memory codes at 10.23 Mcps, so a code period is 1 ms and the
+// other satellites' cross-correlation adds about 0.3 dB to the noise instead of 2 dB for C/A codes
+const double kCn0Values[] = {48.0, 44.0, 40.0};
+constexpr int kCn0PerGroup = 8;
+constexpr int kCn0Window = 16;
+constexpr int kCn0CodeLength = 10230;
+
+// The first dump is short and left out, so the first full window ends with dump kCn0Window
+void test_top_cn0_first(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  const uint64_t start = 3000;
+  const int groups = int(sizeof(kCn0Values) / sizeof(kCn0Values[0]));
+
+  // Satellites whose first integration is 600 to 3,000 chips long
+  std::vector<int> sats;
+  std::vector<int> channels;
+  for (int g = 0; g < groups; g++) {
+    for (int k = 0; k < kCn0PerGroup; k++) {
+      int n = int(sats.size());
+      SatelliteConfig sat;
+      sat.id = 200 + n;
+      sat.band = 0;
+      sat.kind = olt_model::CodeKind::kMemory;
+      sat.code_len = kCn0CodeLength;
+      sat.chip_rate = 10.23e6;
+      sat.memory_seed = 7000 + options.seed * 64 + n;
+      sat.cn0_dbhz = kCn0Values[g];
+      sat.doppler_hz = -3000.0 + double(rng() % 6000);
+      sat.carrier_phase_cycles = double(rng() % 1000) / 1000.0;
+      double rate = sat.chip_rate * (1.0 + sat.doppler_hz / olt_model::kCarrierL1) / olt_model::kSampleRate;
+      double phase = kCn0CodeLength - 600.0 - double(rng() % 240000) / 100.0 - rate * double(start);
+      sat.code_phase_chips = phase - kCn0CodeLength * std::floor(phase / kCn0CodeLength);
+      sats.push_back(harness.generator.add_satellite(sat));
+      harness.load_memory_code(n, harness.generator.primary_code(sats.back()));
+      channels.push_back(4 * n % 96 + n / 24);
+    }
+  }
+  harness.log.info("%zu memory codes loaded", sats.size());
+  harness.enable_time_base();
+
+  // One epoch just after the first full window, which ends at most 0.3 ms past a whole millisecond
+  const uint64_t epoch = start + kCn0Window * kFramesPerMs + 20000;
+  harness.set_epoch(epoch, 400000);
+  for (size_t n = 0; n < sats.size(); n++) {
+    Descriptor desc = harness.generator.descriptor_for(sats[n], start, int(n));
+    desc.update.loop = default_loop_config();
+    desc.update.loop.aid_ratio = 27230;
+    desc.update.loop.cn0_window = kCn0Window;
+    desc.update.loop.cn0_on = 30 * 256;
+    desc.update.loop.cn0_off = 25 * 256;
+    harness.write_descriptor(channels[n], desc);
+    expect_true(harness, harness.go(channels[n]), "go refused");
+  }
+  harness.log.info("%zu channels started for sample %llu, first integrations of 600 to 3,000 chips", sats.size(),
+                   (unsigned long long)start);
+  uint64_t end = epoch + 2000;
+  for (uint64_t frame = start + 2 * kFramesPerMs; frame < end; frame += 2 * kFramesPerMs) {
+    run_to_frame(harness, frame);
+    harness.log.info("frame %llu, %llu dump records matched", (unsigned long long)frame,
+                     (unsigned long long)harness.dump_matches);
+  }
+  run_to_frame(harness, end);
+  harness.settle_and_check();
+
+  // Lock and C/N0 stay clear until the first full window ends, then code lock follows
+  for (size_t n = 0; n < sats.size(); n++) {
+    int c = channels[n];
+    const std::vector<DumpRecord>& dumps = harness.matched_dumps[c];
+    if (dumps.size() < size_t(kCn0Window + 1)) {
+      harness.log.error("channel %d: %zu dump records matched, expected at least %d", c, dumps.size(), kCn0Window + 1);
+      continue;
+    }
+    for (int k = 0; k <= kCn0Window; k++) {
+      const DumpRecord& dump = dumps[k];
+      if (dump.first != (k == 0)) harness.log.error("channel %d dump %d: first bit %d", c, k, dump.first);
+      bool full = k == kCn0Window;
+      if (!full && (dump.cn0 != 0 || dump.lock.code)) {
+        harness.log.error("channel %d dump %d: C/N0 0x%04x and code lock %d before the first full window", c, k,
+                          dump.cn0, dump.lock.code);
+      }
+      if (full && !dump.lock.code) harness.log.error("channel %d: no code lock at the first full window", c);
+    }
+  }
+
+  // First full window against truth, as the mean of each group's linear estimates
+  for (int g = 0; g < groups; g++) {
+    double inverse_sum = 0;
+    double lowest = 1e9;
+    double highest = 0;
+    int count = 0;
+    for (int k = 0; k < kCn0PerGroup; k++) {
+      const std::vector<DumpRecord>& dumps = harness.matched_dumps[channels[g * kCn0PerGroup + k]];
+      if (dumps.size() < size_t(kCn0Window + 1)) continue;
+      double value = dumps[kCn0Window].cn0 / 256.0;
+      inverse_sum += std::pow(10.0, -value / 10.0);
+      lowest = std::min(lowest, value);
+      highest = std::max(highest, value);
+      count++;
+    }
+    double mean_db = count ? -10.0 * std::log10(inverse_sum / count) : 0.0;
+    std::printf("C/N0 %.1f dB-Hz: first full window %.2f dB-Hz over %d channels (%.2f to %.2f)\n",
+                kCn0Values[g], mean_db, count, lowest, highest);
+    if (count < kCn0PerGroup || std::fabs(mean_db - kCn0Values[g]) > 3.0) {
+      harness.log.error("C/N0 %.1f dB-Hz: first full window %.2f dB-Hz over %d channels, more than 3 dB off",
+                        kCn0Values[g], mean_db, count);
+    }
+  }
+
+  // The measurement record carries the lock and C/N0 of the same sample
+  if (harness.meas_matches < 1) harness.log.error("no measurement record matched");
+  for (const olt_model::MeasRecord& record : harness.matched_meas) {
+    for (int c : channels) {
+      const olt_model::MeasEntry& entry = record.entries[c];
+      if (!entry.valid || !entry.lock.code || entry.cn0 == 0) {
+        harness.log.error("channel %d at the epoch: valid %d, code lock %d, C/N0 0x%04x", c, entry.valid,
+                          entry.lock.code, entry.cn0);
+      }
+    }
+  }
+}
+
 }  // namespace
 
 void register_loop_tests(std::vector<TestCase>& tests) {
-  tests.push_back({"top_e1_track", 9000000, test_top_e1_track,
+  tests.push_back({"top_e1_track", 11000000, test_top_e1_track,
                    "E1 BOC(1,1) 4,092-chip code, 4 and 8 ms dumps, C/N0 and FD against truth"});
   tests.push_back({"top_weak_disc", 3500000, test_top_weak_disc,
                    "25 dB-Hz dumps, discriminators against the double-precision loop"});
+  tests.push_back({"top_cn0_first", 9000000, test_top_cn0_first,
+                   "short first dumps left out: C/N0 of the first full window against truth, code lock"});
   tests.push_back({"top_fli_thresh", 4500000, test_top_fli_thresh, "FLI_THRESH moves the frequency lock alone"});
   tests.push_back({"regs_upd_time", 200000, test_regs_upd_time,
                    "UPD_CTRL integration-time limit and LOOP_CFG6 access"});
