@@ -166,6 +166,48 @@ per sample or per record (ring draining, the reference model and the
 acquisition bench's front end), so per-cycle work in the harness is not
 where the time goes.
 
+The loop engine's pipeline now runs on a gated clock with its stage logic in
+the clocked blocks (design guide, section "Loop engine", Clock gate), so
+Verilator evaluates that logic only while a dump is in the pipeline. The
+plain builds before and after the gate were run side by side under
+``/usr/bin/time`` with the command that ``make test T=<test> SEED=<seed>``
+runs. The machine was shared with other builds and a layout run (load
+average 21 to 36 on 8 cores), so the wall times follow the load more than
+the design and only the CPU times are compared. Where a test was run twice,
+both runs are given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 30 30
+
+   * - Test
+     - Cycles
+     - CPU time before and after
+     - Wall time before and after
+   * - ``top_track`` seed 3
+     - 1,456,354
+     - 53.3 s, 36.0 s; 22.5 s, 13.5 s
+     - 159 s, 145 s; 119 s, 53 s
+   * - ``top_all96`` seed 1
+     - 1,486,269
+     - 53.8 s, 61.4 s; 43.8 s, 31.2 s
+     - 146 s, 161 s; 181 s, 78 s
+   * - ``top_e1_track`` seed 1
+     - 7,741,869
+     - 350 s; 208 s
+     - 1,406 s; 731 s
+   * - ``top_int_change`` seed 1
+     - 3,236,433
+     - 95.5 s; 37.3 s
+     - 191 s; 184 s
+   * - ``top_fw_loops`` seed 1
+     - 3,380,381
+     - 90.9 s; 45.8 s
+     - 181 s; 232 s
+
+Each pair ended on the same cycle, printed the same log apart from the run
+time, and matched the model on every dump and measurement record.
+
 The harness evaluates the design twice per cycle: with the new inputs and
 the clock low, then at the rising edge. Nothing in the design acts on the
 falling edge, and every evaluation samples all assertion operands, so the
