@@ -492,7 +492,9 @@ pipeline, were reviewed in the same way before their RTL.
        of the C/N0 window and the lock counters. Scaling it by its length
        was not chosen, because the length is not known to the engine and
        the leave-out is exact.
-     - ``loop_test`` (``first_dump``, ``random``), ``top_jammer_band1``
+     - ``loop_test`` (``first_dump``, ``random``), ``top_jammer_band1``,
+       ``top_cn0_first`` (first integrations of 6 % to 29 % of a period,
+       C/N0 of the first full window within 3 dB of truth)
    * - 40
      - The second dump's ``FD`` uses the first dump's prompt as history,
        but the centres of the two integrations are less than ``t`` apart,

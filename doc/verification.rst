@@ -571,8 +571,11 @@ the model, so a pass includes that comparison.
        within chi-square and noise bounds, loops in hardware and with the
        carrier held off by 10 or 20 Hz
      - CI
-     - Pass, seeds 1 and 2 (7.74 M cycles), mean ``FD`` error within 0.45
-       Hz, C/N0 41.6 to 42.8 dB-Hz
+     - Pass, seed 1 (9.66 M cycles), mean ``FD`` error within 0.19 Hz,
+       C/N0 43.9 dB-Hz (4 ms) and 44.9 dB-Hz (8 ms). Every group dumps
+       first just under 4 ms after the start (the 8 ms groups start on
+       their second code period), so the first full C/N0 window ends with
+       the fifth or third dump and ``FD`` is checked from the third dump.
    * - ``top_weak_disc``
      - 24 C/A channels at 25 dB-Hz with 1 ms integrations: ``PD``, ``FD``
        and ``CD`` of each record against the double-precision loop on the
@@ -582,9 +585,32 @@ the model, so a pass includes that comparison.
    * - ``top_fli_thresh``
      - Frequency lock against ``FLI_THRESH`` apart from ``PLI_THRESH``
        (``ARM`` that lowers ``FLI_THRESH``, ``PLI_THRESH`` of 0, ``ARM``
-       that changes ``CODE_MS``), lock flags of seven dumps per channel
+       that changes ``CODE_MS``), lock flags of seven dumps per channel.
+       The first dump counts in neither detector, so phase lock is
+       expected from dump 2 and frequency lock from dump 3.
      - CI
      - Pass, seed 1 (2.99 M cycles)
+   * - ``top_cn0_first``
+     - 24 channels on 10,230-chip memory codes at 10.23 Mcps (1 ms code
+       periods), eight each at 48, 44 and 40 dB-Hz, started 600 to 3,000
+       chips before a code epoch, so that the first integration is 6 % to
+       29 % of a period. Dumps and the measurement record bit for bit
+       against the model. The first bit is set on the first dump alone,
+       C/N0 reads zero and code lock clear until the first full window of
+       16 dumps ends with the seventeenth dump, and code lock is set there
+       and at the epoch that follows. The harmonic mean of each group's
+       first full window, taken over linear values as in
+       ``top_e1_track``, must lie within 3 dB of the generator's C/N0. One
+       window of 16 dumps spreads by about 1.3 dB rms at these values, so
+       the limit is applied to each group of eight. Memory codes are used
+       because the other satellites' cross-correlation then costs about
+       0.3 dB, against about 2 dB for 24 C/A codes. With the first dump
+       left in the window, as before the first-dump rule, the model reads
+       42.1, 39.7 and 37.2 dB-Hz on seed 1 and the test fails.
+     - CI
+     - Pass, seed 1 (8.03 M cycles). Seed 1 reads 47.20,
+       42.30 and 38.81 dB-Hz, about 1.2 dB below truth, which is the
+       correlator's quantization loss and the cross-correlation.
    * - ``regs_upd_time``
      - ``UPD_CTRL`` with ``CODE_MS x INT_LEN`` of 20 accepted and of 21 or
        more refused, ``LOOP_CFG6`` reserved bits, 0x68 to 0x7C refused

@@ -539,7 +539,7 @@ void test_top_cn0_first(Harness& harness, const RunOptions& options) {
     }
   }
 
-  // First full window against truth, as the mean of each group's linear estimates
+  // First full window against truth, as the harmonic mean of each group's linear estimates
   for (int g = 0; g < groups; g++) {
     double inverse_sum = 0;
     double lowest = 1e9;
