@@ -571,8 +571,9 @@ the model, so a pass includes that comparison.
        within chi-square and noise bounds, loops in hardware and with the
        carrier held off by 10 or 20 Hz
      - CI
-     - Pass, seed 1 (9.66 M cycles), mean ``FD`` error within 0.19 Hz,
-       C/N0 43.9 dB-Hz (4 ms) and 44.9 dB-Hz (8 ms). Every group dumps
+     - Pass, seeds 1 and 2 (9.66 M cycles), mean ``FD`` error within 0.44
+       Hz, C/N0 43.2 to 43.9 dB-Hz (4 ms) and 43.0 to 44.9 dB-Hz (8 ms).
+       Every group dumps
        first just under 4 ms after the start (the 8 ms groups start on
        their second code period), so the first full C/N0 window ends with
        the fifth or third dump and ``FD`` is checked from the third dump.
@@ -608,9 +609,10 @@ the model, so a pass includes that comparison.
        left in the window, as before the first-dump rule, the model reads
        42.1, 39.7 and 37.2 dB-Hz on seed 1 and the test fails.
      - CI
-     - Pass, seed 1 (8.03 M cycles). Seed 1 reads 47.20,
-       42.30 and 38.81 dB-Hz, about 1.2 dB below truth, which is the
-       correlator's quantization loss and the cross-correlation.
+     - Pass, seeds 1 and 2 (8.03 M cycles each). Seed 1 reads 47.20,
+       42.30 and 38.81 dB-Hz and seed 2 46.89, 42.44 and 38.33 dB-Hz,
+       about 1.2 to 1.7 dB below truth, which is the correlator's
+       quantization loss and the cross-correlation.
    * - ``regs_upd_time``
      - ``UPD_CTRL`` with ``CODE_MS x INT_LEN`` of 20 accepted and of 21 or
        more refused, ``LOOP_CFG6`` reserved bits, 0x68 to 0x7C refused

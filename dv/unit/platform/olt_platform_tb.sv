@@ -509,8 +509,8 @@ module olt_platform_tb;
       end
     end
     acq_mode = 0;
-    $display("[%0d] codemem: acquisition %0d, APB %0d, first offer at cycle %0d of 4: longest %0d cycles from offer to answer, last answer %0d cycles after the load",
-             cyc, with_acq, with_apb, lane_first_offer % 4, lane_longest_offer, lane_done_cycle - start);
+    $display("[%0d] codemem: acq %0d, APB %0d, offer at %0d of 4: longest %0d, last %0d after load",
+             cyc, with_acq, with_apb, lane_first_offer % 4, lane_longest_offer, lane_longest_load);
     offer_positions[lane_first_offer % 4] = 1'b1;
     repeat (4) next_cycle();
   endtask
