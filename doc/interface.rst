@@ -808,9 +808,22 @@ A disabled ring drops (and counts) every record that arrives for it, and so
 does a ring whose ``SIZE`` is below 2 (``SIZE`` resets to zero). Records
 that have been allocated but not yet published count as unread: the full
 check compares ``RD_IDX`` with the next index to be allocated, not with
-``WR_IDX``. A ``RD_IDX`` write and the full check that meet in one cycle see
-the old ``RD_IDX``. The timeout of the interrupt coalescing counts from the
+``WR_IDX``. The timeout of the interrupt coalescing counts from the
 cycle in which ``WR_IDX`` advanced for the oldest unnotified record.
+
+Every record is placed or dropped in one cycle, its decision cycle. A
+``RD_IDX`` write frees room for the records decided in the cycle in which
+the write completes (``pready_o`` high) and in every later cycle. A record
+decided in an earlier cycle is checked against the old ``RD_IDX``, so at a
+full ring it is dropped and counted. A measurement record is decided 38
+cycles after the band-0 strobe that starts its epoch frame, which is 14
+cycles after the read stage of slot 0 of that frame, provided the latch
+takes the epoch and the measurement ring is not in soft reset. If the
+ring's soft reset ended, or a ``BASE`` or ``SIZE`` write of the ring
+completed, within 4 cycles of that cycle, the record can be decided up to 3
+cycles later. A dump record is decided when it
+reaches the head of the staging RAM, behind the records staged before it,
+so its decision cycle depends on the traffic.
 
 When a ring halts on an error, its records that were already in flight
 complete on the bus and are counted in ``DROP_COUNT``; the failed record
@@ -1011,8 +1024,10 @@ Requests that meet
        acquisition is granted at least one cycle in eight while it
        requests. A lane cycle that no lane requests goes to APB, then to
        acquisition.
-   * - ``RD_IDX`` write and the full check in one cycle
-     - The check sees the old value
+   * - ``RD_IDX`` write and a record's decision
+     - A record decided in the write's completion cycle or later sees the
+       new value, and one decided earlier sees the old value (see `Ring
+       registers`_)
    * - Epoch while the latch is held
      - The epoch is dropped and counted
    * - Ring soft reset during traffic
