@@ -460,3 +460,43 @@ in the same way before its RTL.
      - The gap counts the frames the resampler sees, and a search that
        meets a restart finishes with ``STATUS.RESTART`` set and no hand-off.
      - ``acq_test`` (cases ``dwell_restart`` and ``start_stopped``)
+
+Ring room rule
+--------------
+
+The rule that places a record against a ``RD_IDX`` write was reviewed in the
+same way before its RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 39
+     - Firmware frees the last slot of a full ring, and a record is decided
+       in the cycle after the register has taken the write. The check still
+       compares with the old ``RD_IDX`` and drops the record, and no cycle
+       was stated, so a testbench could not tell this drop from a lost
+       slot.
+     - medium
+     - The specification states that a ``RD_IDX`` write frees room for
+       records decided in its completion cycle (``pready_o`` high) and
+       later. The ring compares with the register of the previous cycle,
+       which is that cycle at the ports, and an assertion checks it.
+     - ``test-dma`` (``room_edge``, decisions from 3 cycles before to 2
+       after the completion), ``make formal`` (``dma_room_rule_a``,
+       ``dma_room_edge_c``), ``room_rule_a``
+   * - 40
+     - A measurement record is decided when ``meas_valid`` rises, which
+       the specification did not tie to any port, so a test could not place
+       a record on a given cycle of a ``RD_IDX`` write.
+     - low
+     - The specification gives the decision cycle of a measurement record
+       (38 cycles after the band-0 strobe of the epoch frame) and the
+       cases that delay it, and says that a dump record's decision cycle
+       depends on traffic.
+     - Top-level exact-cycle test (not yet written)

@@ -78,8 +78,20 @@ shift. A measurement record is 49 blocks of 64 bytes, and 49 is formed as
 (measurement) cycles after the index, ``BASE`` or ``SIZE`` changes, and no
 record is accepted or refused before that. The full check is registered in
 two steps (the next index, then the compare with ``RD_IDX``), both of which
-finish within that settle time, so a ``RD_IDX`` write reaches the check one
-cycle later. Within a measurement record the burst address steps
+finish within that settle time.
+
+A decision therefore uses ``RD_IDX`` as the register held it in the cycle
+before. ``olt_dma_regs`` takes a write in the cycle it is offered and
+answers in the next, and ``olt_regs`` raises ``pready_o`` one cycle after
+that, so the register changes in the cycle before the transfer completes
+and the full check follows it in the completion cycle. This is the rule of
+the interface specification. The assertion ``room_rule_a`` in
+``olt_dma_ring`` and the proof ``dma_room_rule_a`` check the unit's side of
+it, and the unit test ``room_edge`` places measurement records around the
+write. The rule depends on the single cycle that ``olt_regs`` adds, so a
+change to the register file's response timing must move this check with it.
+
+Within a measurement record the burst address steps
 inside its 4 KB page, and the page number is incremented only on a carry
 out of the page offset, to keep a 40-bit add out of the burst length path.
 
@@ -224,3 +236,7 @@ starts from random register contents.
    * - ``stress``
      - Random latency up to 300 cycles, heavy backpressure, small rings and
        a slow reader, records offered back to back
+   * - ``room_edge``
+     - A full measurement ring freed by a ``RD_IDX`` write, with the record
+       decided from 3 cycles before to 2 cycles after the cycle in which the
+       write completes at the block's ports

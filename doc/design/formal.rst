@@ -321,7 +321,7 @@ runs in the same call.
      - pdr
      - Unbounded, both rings
      - Pass
-     - 38 s, 35 s
+     - 160 s, 187 s
      - ``formal``
    * - ``dma_wr_behind_alloc_a``
      - DMA ring
@@ -329,7 +329,7 @@ runs in the same call.
      - pdr
      - Unbounded, both rings
      - Pass
-     - 38 s, 35 s
+     - 160 s, 187 s
      - ``formal``
    * - ``dma_full_check_a``
      - DMA ring
@@ -339,7 +339,7 @@ runs in the same call.
      - pdr
      - Unbounded, both rings
      - Pass
-     - 38 s, 35 s
+     - 160 s, 187 s
      - ``formal``
    * - ``dma_publish_on_last_a``
      - DMA ring
@@ -350,15 +350,27 @@ runs in the same call.
      - pdr
      - Unbounded, both rings
      - Pass
-     - 38 s, 35 s
+     - 160 s, 187 s
      - ``formal``
-   * - ``dma_ring_full_c``, ``dma_ring_wrap_c``
+   * - ``dma_room_rule_a``
      - DMA ring
-     - The ring fills and refuses a record, and the indices wrap
+     - A decision at an open ring compares the next allocation index with
+       ``RD_IDX`` as it stood in the cycle before, so a ``RD_IDX`` write
+       frees room from the completion cycle of its APB transfer
+     - pdr
+     - Unbounded, both rings
+     - Pass
+     - 160 s, 187 s
+     - ``formal``
+   * - ``dma_ring_full_c``, ``dma_ring_wrap_c``, ``dma_room_edge_c``
+     - DMA ring
+     - The ring fills and refuses a record, the indices wrap, and a record
+       is placed in the first cycle that sees the room a ``RD_IDX`` write
+       freed
      - yices
      - 30 cycles
-     - Reached at steps 16 and 20
-     - 5 s
+     - Reached at steps 16, 20 and 7
+     - 17 s
      - ``formal``
    * - ``dma_w_after_aw_a``, ``dma_w_beats_a``, ``dma_w_source_a``
      - DMA AXI

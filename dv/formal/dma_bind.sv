@@ -19,7 +19,9 @@ module olt_dma_ring_sva
     input olt_dma_resp_t                  resp_i,
     input logic                           busy_q,
     input logic                           halted_q,
-    input logic            [AxiAddrWidth-1:0] addr_o
+    input logic            [AxiAddrWidth-1:0] addr_o,
+    input logic                               accept_o,
+    input logic                               refuse_o
 );
 
   // Distance from one index forward to another around the ring
@@ -117,6 +119,12 @@ module olt_dma_ring_sva
   function automatic logic [IdxWidth-1:0] step(logic [IdxWidth-1:0] idx, logic [IdxWidth-1:0] size);
     return (idx + 1'b1 >= size) ? '0 : idx + 1'b1;
   endfunction
+
+  // A decision at an open ring sees RD_IDX as it stood one cycle earlier
+  `OLT_ASSERT(
+      dma_room_rule_a,
+      (accept_o || refuse_o) && cfg_i.enable && !halted_q && !busy_q && cfg_i.size >= 16'd2 |-> accept_o == (step(alloc_q, cfg_i.size) != $past(cfg_i.rd_idx)),
+      clk_i, rst_ni)
 
   `OLT_ASSERT(
       dma_publish_on_last_a,
@@ -287,7 +295,9 @@ bind olt_dma_ring olt_dma_ring_sva #(
     .resp_i      (resp_i),
     .busy_q      (busy_q),
     .halted_q    (halted_q),
-    .addr_o      (addr_o)
+    .addr_o      (addr_o),
+    .accept_o    (accept_o),
+    .refuse_o    (refuse_o)
 );
 
 bind olt_dma_axi olt_dma_axi_sva u_axi_sva (

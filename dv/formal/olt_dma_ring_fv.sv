@@ -225,10 +225,34 @@ module olt_dma_ring_fv
   assert property (@(posedge clk_i) !rst_ni || first_q || cleared_q || status.wr_idx == wr_prev_q
       || (good_end_q && status.wr_idx == wr_step));
 
+  // RD_IDX one and two cycles back
+  logic [IdxWidth-1:0] rd_prev_q;
+  logic [IdxWidth-1:0] rd_prev2_q;
+  logic [IdxWidth-1:0] alloc_step;
+  logic open;
+
+  always_ff @(posedge clk_i) begin
+    rd_prev_q  <= cfg_i.rd_idx;
+    rd_prev2_q <= rd_prev_q;
+  end
+
+  assign alloc_step = (u_dut.alloc_q + 1'b1 >= cfg_i.size) ? '0 : u_dut.alloc_q + 1'b1;
+  assign open = cfg_i.enable && !status.halted && !busy && cfg_i.size >= 16'd2;
+
+  // A decision at an open ring sees RD_IDX as it stood one cycle earlier, no older and no newer
+  dma_room_rule_a :
+  assert property (@(posedge clk_i) !rst_ni || !(accept || refuse) || !open
+      || (accept == (alloc_step != rd_prev_q)));
+
   // The ring fills, wraps and refuses a record when full
   dma_ring_full_c :
   cover property (@(posedge clk_i) rst_ni && cfg_i.size == SizeMax
       && unread_q == SizeMax - 1'b1 && refuse && cfg_i.enable);
+
+  // A record is placed in the first cycle that sees the room a RD_IDX write freed
+  dma_room_edge_c :
+  cover property (@(posedge clk_i) rst_ni && accept && alloc_i && rd_prev_q != rd_prev2_q
+      && alloc_step == rd_prev2_q);
 
   dma_ring_wrap_c :
   cover property (@(posedge clk_i) rst_ni && status.wr_idx == '0 && u_dut.alloc_q == 16'd1

@@ -9,7 +9,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
-DMA_TESTS = ["regs", "basic", "coalesce", "meas_timing", "error", "reset", "stress"]
+DMA_TESTS = ["regs", "basic", "coalesce", "meas_timing", "error", "reset", "stress", "room_edge"]
 
 PLATFORM_SOURCES = [
     "-f", "rtl/olt_regs.f", "rtl/time/olt_time_pkg.sv", "rtl/time/olt_time_seq.sv",

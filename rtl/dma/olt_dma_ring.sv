@@ -272,4 +272,8 @@ module olt_dma_ring
   `OLT_ASSERT(wr_behind_alloc_a, !publish || (wr_q != alloc_q), clk_i, rst_ni)
   `OLT_ASSERT_KNOWN(resp_valid_known_a, resp_i.valid, clk_i, rst_ni)
 
+  // Decide on RD_IDX as it stood one cycle earlier
+  `OLT_ASSERT(room_rule_a, settled && open && (cfg_i.size >= 16'd2) |-> accept_o == (step(
+                           alloc_q, cfg_i.size) != $past(cfg_i.rd_idx)), clk_i, rst_ni)
+
 endmodule

@@ -1108,6 +1108,60 @@ int test_coalesce(Bench& tb) {
   return 0;
 }
 
+// A full measurement ring freed by a RD_IDX write, with the record decided around the write's completion
+int test_room_edge(Bench& tb) {
+  tb.latency_ = 20;
+  uint32_t seq = 0;
+  for (int offset = -3; offset <= 2; offset++) {
+    tb.setup_ring(kMeas, 0x90000000, 3, 1, 0);
+
+    // Fill the ring with two records and read only the first
+    for (int k = 0; k < 2; k++) {
+      tb.epoch(seq++);
+      tb.idle(1500);
+    }
+    tb.expect_eq("WR_IDX of the full ring", tb.rd(reg(kMeas, kWrIdx)), 2);
+    tb.check_record(kMeas, 0);
+    tb.fw_rd_[kMeas] = 1;
+    uint32_t drops = tb.rd(reg(kMeas, kDropCount));
+
+    // The unit answers one cycle after it takes the write, and the block's pready_o follows one cycle later
+    uint64_t take = tb.cycle_ + 4;
+    uint64_t complete = take + 2;
+    uint64_t decide = complete + offset;
+    uint64_t answered = 0;
+    while (tb.cycle_ <= complete + 4) {
+      if (tb.cycle_ == decide) tb.epoch(seq++);
+      if (tb.cycle_ == take) {
+        tb.top_->csr_valid_i = 1;
+        tb.top_->csr_write_i = 1;
+        tb.top_->csr_addr_i = reg(kMeas, kRdIdx);
+        tb.top_->csr_wdata_i = 1;
+        tb.csr_done_ = false;
+      }
+      uint64_t now = tb.cycle_;
+      tb.step();
+      if (tb.csr_done_ && answered == 0) answered = now;
+    }
+    tb.csr_done_ = false;
+    tb.expect_eq("RD_IDX write answered one cycle after the take", answered, take + 1);
+    if (tb.csr_err_) tb.fail("RD_IDX write refused");
+    tb.idle(1500);
+
+    bool written = offset >= 0;
+    uint32_t wr_idx = tb.rd(reg(kMeas, kWrIdx));
+    uint32_t drops_after = tb.rd(reg(kMeas, kDropCount));
+    std::printf("room_edge: record decided %+d cycles from the completion, WR_IDX %u, drops %u, expected %s\n",
+                offset, wr_idx, drops_after - drops, written ? "written" : "dropped");
+    tb.expect_eq("WR_IDX after the decision", wr_idx, written ? 0 : 2);
+    tb.expect_eq("drops at the decision", drops_after - drops, written ? 0 : 1);
+    tb.expect_eq("latch released", tb.latch_valid_, 0);
+    tb.service(kMeas);
+  }
+  tb.expect_eq("measurement records published", tb.published_[kMeas], 2 * 6 + 3);
+  return 0;
+}
+
 // Register rules
 int test_regs(Bench& tb) {
   bool err = false;
@@ -1246,6 +1300,7 @@ int main(int argc, char** argv) {
   else if (test == "coalesce") test_coalesce(tb);
   else if (test == "regs") test_regs(tb);
   else if (test == "large_ring") test_large_ring(tb);
+  else if (test == "room_edge") test_room_edge(tb);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 1;
