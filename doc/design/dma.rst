@@ -155,6 +155,32 @@ the latch (measurement), and ``srst_busy`` falls in the next cycle.
 ``DROP_COUNT`` keeps its value. Register accesses to the ring are held while
 it is busy, so the first access after the reset sees the cleared ring.
 
+Clock gating
+~~~~~~~~~~~~
+
+The dump staging (RAM, hold register, decision flags and row buffer), the
+measurement source and the AXI write manager run on ``engine_clk``, which
+``olt_clk_gate`` stops while both rings are idle. The register file, both
+ring state blocks (indices, full check, drop counters, interrupt
+coalescing, soft reset) and the write and read cycle parity of the staging
+RAM stay on the free-running clock, so register reads, the room check and
+the interrupt timeout work while the engines are stopped, and the staging
+RAM keeps its even and odd cycles.
+
+The clock runs in the first cycle after reset, in any cycle with
+``rec_valid``, ``meas_valid`` or ``BVALID`` high or a ring in soft reset,
+and while the staging RAM, its row buffer or its read pipeline holds a
+record, the measurement source is not idle (a record, a release pulse, or
+``meas_valid`` not yet seen low) or a burst is between grant and response.
+Each of these is taken from the cycle in which the engines act on it, so
+the gate adds no cycle to any path and the ports see the same values in
+every cycle as without it. The assertion ``engine_quiet_a`` checks on the
+free-running clock that no record is taken, decided or read, no burst is
+requested, granted or on the bus and no latch access is made while the
+clock is stopped, and ``engine_state_held_a`` checks that the engines'
+outputs hold. The unit test ``basic`` counts the edges of ``engine_clk`` over
+2,000 idle cycles after its traffic and requires none.
+
 Interrupt coalescing
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -728,7 +728,11 @@ testbenches apply resets in mid-run.
        arbitrary. Register accesses are free, except that a ``SIZE`` write
        carries at most 4. ``meas_valid`` is free. The subordinate answers
        only bursts whose data it has taken, with any response code.
-       Record contents are not checked.
+       Record contents are not checked. The engines' clock gate is replaced
+       by a model that passes the clock (``dv/formal/olt_clk_gate_fv.sv``),
+       so the proofs see the engines in every cycle. That the closed gate
+       changes nothing is checked only in simulation, by
+       ``engine_quiet_a``.
    * - Hand-off
      - ``olt_ctx_csr``, ``olt_handoff`` and ``olt_ctx_flags`` as
        ``olt_ctx`` connects them (``dv/formal/olt_handoff_slice.sv``), with

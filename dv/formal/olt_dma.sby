@@ -19,9 +19,9 @@ split: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-order: read_slang -DSYNTHESIS --top olt_dma_fv -I rtl/common rtl/olt_pkg.sv rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_regs.sv rtl/dma/olt_dma_ring.sv dv/formal/olt_dma_staging_fv.sv rtl/dma/olt_dma_rows.sv rtl/dma/olt_dma_meas.sv rtl/dma/olt_dma_axi.sv rtl/dma/olt_dma.sv dv/formal/olt_dma_fv.sv
-split: read_slang -DSYNTHESIS -DOLT_FV_SPLIT --top olt_dma_fv -I rtl/common rtl/olt_pkg.sv rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_regs.sv rtl/dma/olt_dma_ring.sv dv/formal/olt_dma_staging_fv.sv rtl/dma/olt_dma_rows.sv rtl/dma/olt_dma_meas.sv rtl/dma/olt_dma_axi.sv rtl/dma/olt_dma.sv dv/formal/olt_dma_fv.sv
-cover: read_slang -DSYNTHESIS -DOLT_FV_COVER --top olt_dma_fv -I rtl/common rtl/olt_pkg.sv rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_regs.sv rtl/dma/olt_dma_ring.sv dv/formal/olt_dma_staging_fv.sv rtl/dma/olt_dma_rows.sv rtl/dma/olt_dma_meas.sv rtl/dma/olt_dma_axi.sv rtl/dma/olt_dma.sv dv/formal/olt_dma_fv.sv
+order: read_slang -DSYNTHESIS --top olt_dma_fv -I rtl/common rtl/olt_pkg.sv dv/formal/olt_clk_gate_fv.sv rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_regs.sv rtl/dma/olt_dma_ring.sv dv/formal/olt_dma_staging_fv.sv rtl/dma/olt_dma_rows.sv rtl/dma/olt_dma_meas.sv rtl/dma/olt_dma_axi.sv rtl/dma/olt_dma.sv dv/formal/olt_dma_fv.sv
+split: read_slang -DSYNTHESIS -DOLT_FV_SPLIT --top olt_dma_fv -I rtl/common rtl/olt_pkg.sv dv/formal/olt_clk_gate_fv.sv rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_regs.sv rtl/dma/olt_dma_ring.sv dv/formal/olt_dma_staging_fv.sv rtl/dma/olt_dma_rows.sv rtl/dma/olt_dma_meas.sv rtl/dma/olt_dma_axi.sv rtl/dma/olt_dma.sv dv/formal/olt_dma_fv.sv
+cover: read_slang -DSYNTHESIS -DOLT_FV_COVER --top olt_dma_fv -I rtl/common rtl/olt_pkg.sv dv/formal/olt_clk_gate_fv.sv rtl/dma/olt_dma_pkg.sv rtl/dma/olt_dma_regs.sv rtl/dma/olt_dma_ring.sv dv/formal/olt_dma_staging_fv.sv rtl/dma/olt_dma_rows.sv rtl/dma/olt_dma_meas.sv rtl/dma/olt_dma_axi.sv rtl/dma/olt_dma.sv dv/formal/olt_dma_fv.sv
 prep -top olt_dma_fv
 
 [files]
@@ -36,3 +36,4 @@ rtl/dma/olt_dma_axi.sv rtl/dma/olt_dma_axi.sv
 rtl/dma/olt_dma.sv rtl/dma/olt_dma.sv
 dv/formal/olt_dma_staging_fv.sv dv/formal/olt_dma_staging_fv.sv
 dv/formal/olt_dma_fv.sv dv/formal/olt_dma_fv.sv
+dv/formal/olt_clk_gate_fv.sv dv/formal/olt_clk_gate_fv.sv

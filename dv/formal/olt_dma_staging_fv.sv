@@ -6,6 +6,8 @@ module olt_dma_staging
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  logic                          read_slot_i,
+    input  logic                          running_i,
     input  logic                          rec_valid_i,
     input  olt_dump_rec_t                 rec_i,
     output logic                          rec_ready_o,
@@ -16,7 +18,8 @@ module olt_dma_staging
     input  logic                          accept_i,
     output logic                          beat_valid_o,
     output logic          [BeatWidth-1:0] beat_o,
-    input  logic                          beat_pop_i
+    input  logic                          beat_pop_i,
+    output logic                          idle_o
 );
 
   // Offer a head record and beats in any cycle
@@ -27,5 +30,6 @@ module olt_dma_staging
   assign head_valid_o = head_free;
   assign beat_valid_o = beat_free;
   assign beat_o       = '0;
+  assign idle_o       = !head_free && !beat_free;
 
 endmodule

@@ -113,13 +113,44 @@ module olt_dma
     );
   end
 
+  // Staging phase, on the free clock so that the write and read cycles keep their parity
+  logic read_slot_q;
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_slot_q <= 1'b0;
+      running_q   <= 1'b0;
+    end else begin
+      read_slot_q <= !read_slot_q;
+      running_q   <= 1'b1;
+    end
+  end
+
+  // Engine clock, stopped while both rings are idle
+  logic staging_idle;
+  logic meas_idle;
+  logic engine_en;
+  logic engine_clk;
+
+  assign engine_en = !running_q || rec_valid_i || meas_valid_i || m_axi_bvalid_i || (|busy)
+      || !staging_idle || !meas_idle || !(&idle);
+
+  olt_clk_gate u_engine_gate (
+      .clk_i(clk_i),
+      .en_i (engine_en),
+      .clk_o(engine_clk)
+  );
+
   // Dump records: stage, then place each head record or drop it
   logic dump_head;
   logic dump_head_ready;
 
   olt_dma_staging u_staging (
-      .clk_i       (clk_i),
+      .clk_i       (engine_clk),
       .rst_ni      (rst_ni),
+      .read_slot_i (read_slot_q),
+      .running_i   (running_q),
       .rec_valid_i (rec_valid_i),
       .rec_i       (rec_i),
       .rec_ready_o (rec_ready_o),
@@ -130,7 +161,8 @@ module olt_dma
       .accept_i    (alloc[RingDump]),
       .beat_valid_o(beat_valid[RingDump]),
       .beat_o      (beat[RingDump]),
-      .beat_pop_i  (beat_pop[RingDump])
+      .beat_pop_i  (beat_pop[RingDump]),
+      .idle_o      (staging_idle)
   );
 
   assign dump_head = dump_head_ready && !busy[RingDump];
@@ -143,7 +175,7 @@ module olt_dma
 
   // Measurement records
   olt_dma_meas u_meas (
-      .clk_i         (clk_i),
+      .clk_i         (engine_clk),
       .rst_ni        (rst_ni),
       .meas_valid_i  (meas_valid_i),
       .meas_hdr_i    (meas_hdr_i),
@@ -164,7 +196,8 @@ module olt_dma
       .beat_valid_o  (beat_valid[RingMeas]),
       .beat_o        (beat[RingMeas]),
       .beat_pop_i    (beat_pop[RingMeas]),
-      .active_o      (meas_active)
+      .active_o      (meas_active),
+      .idle_o        (meas_idle)
   );
 
   // Records in flight hold the ring layout
@@ -173,7 +206,7 @@ module olt_dma
 
   // AXI write manager
   olt_dma_axi u_axi (
-      .clk_i          (clk_i),
+      .clk_i          (engine_clk),
       .rst_ni         (rst_ni),
       .req_i          (req),
       .grant_o        (grant),
@@ -209,6 +242,21 @@ module olt_dma
   assign meas_irq_o   = irq[RingMeas];
   assign dump_error_o = error[RingDump];
   assign meas_error_o = error[RingMeas];
+
+`ifndef SYNTHESIS
+  // Nothing of the engines may move while their clock is stopped
+  logic engine_event;
+
+  assign engine_event = (rec_valid_i && rec_ready_o) || dump_head_ready || req[RingDump].valid
+      || req[RingMeas].valid || (|grant) || (|alloc) || (|drop) || (|beat_valid) || (|beat_pop)
+      || (|flush) || m_axi_awvalid_o || m_axi_wvalid_o || !m_axi_bready_o || m_axi_bvalid_i
+      || meas_rd_en_o || meas_release_o || meas_active;
+
+  `OLT_ASSERT(engine_quiet_a, !engine_en |-> !engine_event, clk_i, rst_ni)
+  `OLT_ASSERT(engine_state_held_a, !engine_en |=> $stable({staging_idle, meas_idle, idle,
+                                                           m_axi_awaddr_o, m_axi_awlen_o,
+                                                           m_axi_wdata_o}), clk_i, rst_ni)
+`endif
 
   `OLT_ASSERT(srst_ports_a, NumRings == 2, clk_i, rst_ni)
   `OLT_ASSERT(meas_release_held_a, !meas_release_o || meas_valid_i, clk_i, rst_ni)

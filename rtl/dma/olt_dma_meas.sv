@@ -25,7 +25,8 @@ module olt_dma_meas
     output logic                               beat_valid_o,
     output logic            [   BeatWidth-1:0] beat_o,
     input  logic                               beat_pop_i,
-    output logic                               active_o
+    output logic                               active_o,
+    output logic                               idle_o
 );
 
   `include "olt_assert.svh"
@@ -174,6 +175,7 @@ module olt_dma_meas
 
   assign meas_release_o = release_q;
   assign active_o = (state_q == MeasRun);
+  assign idle_o = (state_q == MeasIdle) && !release_q && !wait_low_q;
 
   olt_dma_rows u_rows (
       .clk_i       (clk_i),

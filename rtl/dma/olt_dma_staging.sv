@@ -6,6 +6,8 @@ module olt_dma_staging
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  logic                          read_slot_i,
+    input  logic                          running_i,
     input  logic                          rec_valid_i,
     input  olt_dump_rec_t                 rec_i,
     output logic                          rec_ready_o,
@@ -16,7 +18,8 @@ module olt_dma_staging
     input  logic                          accept_i,
     output logic                          beat_valid_o,
     output logic          [BeatWidth-1:0] beat_o,
-    input  logic                          beat_pop_i
+    input  logic                          beat_pop_i,
+    output logic                          idle_o
 );
 
   `include "olt_assert.svh"
@@ -24,20 +27,6 @@ module olt_dma_staging
   localparam int unsigned RowAddrWidth = $clog2(StageRows);
   localparam int unsigned DecisionDepth = 8;
   localparam int unsigned DecisionPtrWidth = $clog2(DecisionDepth) + 1;
-
-  // Write in even cycles and read in odd cycles
-  logic read_slot_q;
-  logic running_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_slot_q <= 1'b0;
-      running_q   <= 1'b0;
-    end else begin
-      read_slot_q <= !read_slot_q;
-      running_q   <= 1'b1;
-    end
-  end
 
   // Incoming record
   logic [DumpRows-1:0][RowWidth-1:0] hold_q;
@@ -51,9 +40,10 @@ module olt_dma_staging
   logic [StageCountWidth-1:0] undecided_q;
   logic free;
 
-  assign write_row = !read_slot_q && hold_valid_q;
+  // Write in even cycles and read in odd cycles
+  assign write_row = !read_slot_i && hold_valid_q;
   assign write_done = write_row && hold_half_q;
-  assign rec_ready_o = running_q && !hold_off_i && (count_q < StageCountWidth'(StageRecords))
+  assign rec_ready_o = running_i && !hold_off_i && (count_q < StageCountWidth'(StageRecords))
       && (!hold_valid_q || write_done);
   assign take = rec_valid_i && rec_ready_o;
 
@@ -90,7 +80,7 @@ module olt_dma_staging
   logic [1:0] rows_held;
   logic skip;
 
-  assign read_row = read_slot_q && decision_pending && head_accepted
+  assign read_row = read_slot_i && decision_pending && head_accepted
       && ((rows_held + 2'(rd_pending_q)) < 2'd2);
   assign skip = decision_pending && !head_accepted;
   assign free = skip || (read_row && rd_half_q);
@@ -187,6 +177,9 @@ module olt_dma_staging
       .beat_o      (beat_o),
       .beat_pop_i  (beat_pop_i)
   );
+
+  // Nothing staged, read or buffered
+  assign idle_o = (count_q == '0) && !rd_pending_q && (rows_held == '0);
 
   `OLT_ASSERT(decide_at_head_a, !decide_i || head_valid_o, clk_i, rst_ni)
   `OLT_ASSERT(count_bound_a, count_q <= StageCountWidth'(StageRecords), clk_i, rst_ni)

@@ -792,6 +792,15 @@ int test_basic(Bench& tb) {
   tb.expect_eq("loop drops", tb.loop_drops_, 0);
   tb.expect_eq("latch releases after all entries", tb.full_releases_, seq);
   tb.expect_eq("dump interrupts", tb.irq_[kDump], tb.published_[kDump]);
+
+  // The engine clock stops while both rings are idle
+  uint32_t edges = tb.top_->engine_edges_o;
+  tb.idle(2000);
+  uint32_t idle_edges = tb.top_->engine_edges_o - edges;
+  std::printf("basic: engine clock ran %u of %" PRIu64 " cycles, %u edges in 2000 idle cycles\n", edges,
+              tb.cycle_ - 2000, idle_edges);
+  tb.expect_eq("engine clock edges while both rings are idle", idle_edges, 0);
+  if (edges == 0) tb.fail("engine clock never ran");
   return 0;
 }
 

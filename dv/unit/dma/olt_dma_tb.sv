@@ -7,6 +7,7 @@ module olt_dma_tb
     input  logic       rst_ni,
     input  logic [1:0] srst_req_i,
     output logic [1:0] srst_busy_o,
+    output logic [31:0] engine_edges_o,
 
     // Dump record fields
     input  logic              rec_valid_i,
@@ -201,5 +202,18 @@ module olt_dma_tb
       .m_axi_bvalid_i (m_axi_bvalid_i),
       .m_axi_bready_o (m_axi_bready_o)
   );
+
+  // Count the edges of the gated engine clock
+  logic [31:0] engine_edges_q;
+
+  always_ff @(posedge u_dma.engine_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_edges_q <= '0;
+    end else begin
+      engine_edges_q <= engine_edges_q + 32'd1;
+    end
+  end
+
+  assign engine_edges_o = engine_edges_q;
 
 endmodule
