@@ -240,6 +240,42 @@ soft reset), the peak logic, the hand-off unit and the registers stay on
 the free-running clock. The soft reset is held until the gated path is idle
 as well, so the clock always stops cleanly.
 
+``olt_peak`` and the snapshot side of ``olt_acqbuf`` have clock gates of
+their own, which are closed between searches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Clock
+     - Registers behind it
+     - Runs while
+   * - ``u_peak.peak_clk``
+     - All of ``olt_peak``: candidate lists, noise-floor sum, refinement,
+       reciprocal and threshold arithmetic, results, hand-off unit
+     - ``olt_acq`` wakes it (a search, the array clock running, or the cycle
+       after a register write), a command, a soft reset, a hand-off or an
+       answer pulse is under way, and for 15 cycles after all of these,
+       including the 15 cycles after reset
+   * - ``u_acqbuf.snap_clk``
+     - Snapshot banks, their enables and row copies, read select and the
+       read word register
+     - A replay read or a capture write is asked for or under way, one cycle
+       after, and the first cycle after reset
+
+Every enable term is taken from the cycle in which the gated register is
+due to change, so the gates add no cycle to the search time or to the
+hand-off. The peak logic keeps registered copies of the configuration
+(``2L``, the cell count and the hand-off rates), so it is woken in the cycle
+after every write to the acquisition registers. The resampler, the capture
+gate and the capture writer stay on the free-running clock, because they
+follow the live frames all the time, and the registers read the peak
+results from their flops while the clock is stopped. Each unit asserts on
+the free-running clock that, while its gate is closed, no register behind
+it is due to change (``peak_quiet_a``, ``snap_quiet_a``), which compares
+each free-loading stage with its input and checks that no valid, command or
+pulse is set.
+
 Peak logic
 ~~~~~~~~~~
 
@@ -381,7 +417,8 @@ runs at the top-level rate of 12 cycles per frame.
      - ``make acq_test``
    * - ``dwell_3ms_x4``
      - C/A, 3 bins, 3 ms x 4: 22 captures, grid, refinement on fresh
-       captures and hand-off against the model, signal found
+       captures and hand-off against the model, signal found, no edge of
+       the peak or snapshot clock in 300 idle cycles after the search
      - ``make acq_test``
    * - ``far_bins``
      - Two copies of one code 64 bins apart at the same phase: the peak
@@ -412,7 +449,9 @@ runs at the top-level rate of 12 cycles per frame.
      - ``make acq_test``
    * - Search time
      - Full C/A search (41 bins, 1 ms x 10): cycles, grid against the
-       model, clock of the cells stopped during the capture and after done
+       model, clock of the cells stopped during the capture and after done,
+       no edge of the peak or snapshot clock in 300 idle cycles after the
+       search
      - ``make acq_speed``
    * - Trials
      - 20 seeded C/A searches at 40 dB-Hz, phase within half a chip and

@@ -232,10 +232,26 @@ module olt_acq
       .idle_o (array_idle)
   );
 
+  // Wake the peak logic through a search, while the array runs, and in the cycle after a
+  // register write, because the peak logic keeps registered copies of the configuration
+  logic csr_write_q;
+  logic peak_wake;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_write_q <= 1'b0;
+    end else begin
+      csr_write_q <= csr_req_i.valid && csr_req_i.write;
+    end
+  end
+
+  assign peak_wake = busy || array_run || !replay_idle || !array_idle || csr_write_q;
+
   // Peaks and hand-off
   olt_peak u_peak (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .wake_i       (peak_wake),
       .clear_i      (clear),
       .cfg_i        (cfg),
       .drain_i      (drain),

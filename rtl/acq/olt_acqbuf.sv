@@ -505,13 +505,39 @@ module olt_acqbuf
   logic [31:0] read_data;
   logic [31:0] read_data_q;
 
+  // Snapshot clock. It runs in the first cycle after reset, while a bank is asked for or
+  // accessed, and one cycle after, so that the registered read word has settled when it stops.
+  logic snap_started_q;
+  logic snap_tail_q;
+  logic snap_en;
+  logic snap_clk;
+
+  assign snap_en = !snap_started_q || rd_en_i || write_request || read_en_q || (ram_en_q != '0)
+      || snap_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_started_q <= 1'b0;
+      snap_tail_q <= 1'b0;
+    end else begin
+      snap_started_q <= 1'b1;
+      snap_tail_q <= read_en_q || (ram_en_q != '0);
+    end
+  end
+
+  olt_clk_gate u_snap_gate (
+      .clk_i(clk_i),
+      .en_i (snap_en),
+      .clk_o(snap_clk)
+  );
+
   // Register the bank enables and a copy of the row per bank, because one driver cannot reach
   // the address pins of all 20 macros in the cycle. A word is written the cycle after it is built,
   // and the done pulse rises with that write, so the first replay read comes a cycle later.
   assign ram_addr = write_request ? write_index[SnapIndexWidth-1:2] : rd_addr_i;
   assign ram_bank = ram_addr[SnapAddrWidth-1:SnapRowWidth];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge snap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ram_en_q  <= '0;
       read_en_q <= 1'b0;
@@ -523,7 +549,7 @@ module olt_acqbuf
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge snap_clk) begin
     for (int b = 0; b < SnapBanks; b++) begin
       if ((write_request || rd_en_i) && (ram_bank == SnapBankWidth'(b))) begin
         ram_row_q[b] <= ram_addr[SnapRowWidth-1:0];
@@ -536,7 +562,7 @@ module olt_acqbuf
         .Width(32),
         .Depth(SnapBankDepth)
     ) u_ram (
-        .clk_i  (clk_i),
+        .clk_i  (snap_clk),
         .en_i   (ram_en_q[b]),
         .we_i   (write_en_q),
         .addr_i (ram_row_q[b]),
@@ -546,7 +572,7 @@ module olt_acqbuf
   end
 
   // Keep the read bank one-hot so that each select flop drives one bank's gates
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge snap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       read_select_q <= '0;
     end else if (read_en_q) begin
@@ -562,7 +588,7 @@ module olt_acqbuf
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge snap_clk) begin
     read_data_q <= read_data;
   end
 
@@ -570,6 +596,17 @@ module olt_acqbuf
 
   assign unused_epoch = frame_i.epoch;
 
+`ifndef SYNTHESIS
+  // Nothing behind the snapshot gate may be due to change while it is closed
+  logic snap_due;
+
+  assign snap_due = rd_en_i || write_request || read_en_q || (ram_en_q != '0)
+      || (read_data != read_data_q);
+
+  `OLT_ASSERT(snap_quiet_a, !snap_en |-> !snap_due, clk_i, rst_ni)
+  `OLT_ASSERT(snap_held_a, !snap_en |=> $stable({read_data_q, read_select_q, ram_row_q}), clk_i,
+              rst_ni)
+`endif
   `OLT_ASSERT_NEVER(write_read_clash_a, write_en_q && read_en_q, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(bank_enable_multiple_a, !$onehot0(ram_en_q), clk_i, rst_ni)
   `OLT_ASSERT_NEVER(read_select_multiple_a, !$onehot0(read_select_q), clk_i, rst_ni)

@@ -6,6 +6,7 @@ module olt_peak
 (
     input logic         clk_i,
     input logic         rst_ni,
+    input logic         wake_i,
     input logic         clear_i,
     input olt_acq_cfg_t cfg_i,
 
@@ -48,13 +49,46 @@ module olt_peak
   } pk_state_e;
 
   localparam int unsigned MergeEnd = 4 * NumPeaks + 2;
+  localparam int unsigned TailWidth = 4;
+  localparam logic [TailWidth-1:0] PeakTail = 4'd15;
 
   logic [HalfChipWidth:0] two_l;
   logic [CountProductWidth-1:0] cell_count;
   logic unused_fields;
 
-  // Register the code length and the cell count near their users
+  // Peak clock. It runs while the engine wakes it (a search, a draining array or a register
+  // write settling), while a command, a clear or a hand-off is under way, and for PeakTail cycles
+  // after, which outlasts the candidate and noise-floor pipelines. It also runs for PeakTail
+  // cycles after reset, so that the free-loading stages take their first values.
+  pk_state_e state_q;
+  logic ack_q;
+  logic [TailWidth-1:0] tail_q;
+  logic peak_busy;
+  logic peak_en;
+  logic peak_clk;
+
+  assign peak_busy = wake_i || clear_i || (cmd_i != PeakNone) || (state_q != PkIdle) || ho_busy_o
+      || ack_q || ho_done_o;
+  assign peak_en = peak_busy || (tail_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= PeakTail;
+    end else if (peak_busy) begin
+      tail_q <= PeakTail;
+    end else if (tail_q != '0) begin
+      tail_q <= tail_q - 1'b1;
+    end
+  end
+
+  olt_clk_gate u_peak_gate (
+      .clk_i(clk_i),
+      .en_i (peak_en),
+      .clk_o(peak_clk)
+  );
+
+  // Register the code length and the cell count near their users
+  always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       two_l <= '0;
       cell_count <= '0;
@@ -69,7 +103,7 @@ module olt_peak
   logic [NumDrains-1:0] cand_valid;
   olt_acq_peak_t [NumDrains-1:0] cand;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_q <= '0;
     end else begin
@@ -100,7 +134,7 @@ module olt_peak
 
   for (genvar s = 0; s < NumDrains; s++) begin : g_lane
     olt_peak_lane u_lane (
-        .clk_i  (clk_i),
+        .clk_i  (peak_clk),
         .rst_ni (rst_ni),
         .clear_i(lists_clear),
         .two_l_i(two_l),
@@ -113,7 +147,7 @@ module olt_peak
   end
 
   olt_peak_lane u_merge (
-      .clk_i  (clk_i),
+      .clk_i  (peak_clk),
       .rst_ni (rst_ni),
       .clear_i(lists_clear),
       .two_l_i(two_l),
@@ -135,7 +169,7 @@ module olt_peak
 
   assign sum_lo_next = {1'b0, sum_lo_q} + 33'(tree_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       term_q <= '0;
       pair_sum_q <= '0;
@@ -193,7 +227,7 @@ module olt_peak
   assign refine_end = drain_q.valid && drain_q.tag.final_period && drain_q.tag.refine &&
       (drain_q.index == DrainIndexWidth'(DrainLength - 1));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_q <= '0;
       best_q <= '0;
@@ -216,7 +250,7 @@ module olt_peak
   olt_acq_result_t saved_q;
   olt_acq_tag_t last_tag_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       last_tag_q <= '0;
     end else if (drain_q.valid && drain_q.tag.final_period && !drain_q.tag.refine) begin
@@ -239,7 +273,7 @@ module olt_peak
       .NWidth(RecipShift + 1),
       .DWidth(CountProductWidth)
   ) u_recip (
-      .clk_i      (clk_i),
+      .clk_i      (peak_clk),
       .rst_ni     (rst_ni),
       .start_i    (div_start),
       .dividend_i ({1'b1, {RecipShift{1'b0}}}),
@@ -253,7 +287,7 @@ module olt_peak
       .AWidth(SumWidth),
       .BWidth(32)
   ) u_mul (
-      .clk_i    (clk_i),
+      .clk_i    (peak_clk),
       .rst_ni   (rst_ni),
       .start_i  (mul_start),
       .a_i      (mul_a),
@@ -270,7 +304,7 @@ module olt_peak
   logic [ChannelWidth-1:0] ho_channel;
 
   olt_peak_handoff u_handoff (
-      .clk_i       (clk_i),
+      .clk_i       (peak_clk),
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
       .cfg_i       (cfg_i),
@@ -289,9 +323,7 @@ module olt_peak
   );
 
   // Command sequencing
-  pk_state_e state_q;
   logic [4:0] merge_index_q;
-  logic ack_q;
   logic [SumWidth-1:0] sum_total;
   logic [SumWidth+31:0] floor_shifted;
   logic [31:0] floor_value;
@@ -305,7 +337,7 @@ module olt_peak
 
   // Register the merge candidate, because the 16-way select and the list compare do not fit
   // one cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_valid_q <= 1'b0;
     end else if (lists_clear) begin
@@ -315,7 +347,7 @@ module olt_peak
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge peak_clk) begin
     merge_cand_q <= merge_cand;
   end
   assign floor_shifted = mul_product >> RecipShift;
@@ -335,7 +367,7 @@ module olt_peak
   // may then belong to different runs of the time base
   assign ho_begin = ho_start && !restart_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= PkIdle;
       merge_index_q <= '0;
@@ -477,6 +509,31 @@ module olt_peak
   assign result_o = result_q;
 
   assign unused_fields = ^{track_q.bin, last_tag_q, div_remainder};
+
+`ifndef SYNTHESIS
+  // Anything behind the peak gate that would change in this cycle
+  logic peak_due;
+
+  always_comb begin
+    peak_due = clear_i || (cmd_i != PeakNone) || (state_q != PkIdle) || ack_q || ho_done_o
+        || ho_busy_o || div_done || mul_done;
+    peak_due = peak_due || (drain_i != drain_q) || drain_q.valid || (|lane_busy) || merge_busy
+        || merge_valid_q || (merge_cand != merge_cand_q);
+    peak_due = peak_due || (term_q != '0) || (pair_sum_q != '0) || (tree_q != '0) || carry_q;
+    peak_due = peak_due || (end_delay_q != '0) || best_q.valid ||
+        (best_q != stronger_of(pair_q[0], pair_q[1])) || (tag_delay_q[0] != drain_q.tag) ||
+        (tag_delay_q[1] != tag_delay_q[0]) || (tag_delay_q[2] != tag_delay_q[1]);
+    for (int k = 0; k < 2; k++) begin
+      peak_due = peak_due || (pair_q[k] != stronger_of(refine_cand[2*k], refine_cand[2*k+1]));
+    end
+    peak_due = peak_due || (two_l != {1'b0, cfg_i.code_len, 1'b0})
+        || (cell_count != CountProductWidth'(two_l) * CountProductWidth'(cfg_i.num_bins));
+  end
+
+  `OLT_ASSERT(peak_quiet_a, !peak_en |-> !peak_due, clk_i, rst_ni)
+  `OLT_ASSERT(peak_held_a, !peak_en |=> $stable({state_q, result_q, saved_q, track_q, sum_lo_q}),
+              clk_i, rst_ni)
+`endif
 
   `OLT_ASSERT_NEVER(merge_unsettled_a,
                     (state_q == PkMerge) && (merge_index_q == 5'(MergeEnd)) && merge_busy, clk_i,

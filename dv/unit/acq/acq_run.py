@@ -304,12 +304,13 @@ def test_multi(binary, workdir):
     print(f"[{search.name}] generating {n} samples", flush=True)
     model.make_signal(path, n, search.chips, CA_RATE, code_phase, doppler, 45.0, 11)
     lines = search.writes() + ["pool 9", "start", "wait_done"] + \
-        [f"r {a:x}" for a in RESULT_REGS]
+        [f"r {a:x}" for a in RESULT_REGS] + ["quiet 300"]
     rc, log = run_bench(binary, search, path, lines, 40_000_000)
     chk.check(rc == 0, f"bench exit {rc}")
     if rc != 0:
         print(log[-2000:])
         return chk.failures
+    check_quiet(chk, log)
     regs, captures, handoff, done, lead = parse(log)
     capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
     check_search(chk, search, capture, regs, captures, handoff, lead, 9)
@@ -685,6 +686,20 @@ def test_frame_12(binary, workdir):
     return chk.failures
 
 
+def check_quiet(chk, log):
+    # The peak and snapshot clocks stop between searches
+    quiet = re.search(r"quiet cycles=(\d+) peak_edges=(\d+) snapshot_edges=(\d+) "
+                      r"total_peak=(\d+) total_snapshot=(\d+)", log)
+    chk.check(quiet is not None, "idle clock edges reported")
+    if quiet is None:
+        return
+    cycles, peak, snap, total_peak, total_snap = (int(v) for v in quiet.groups())
+    print(f"idle clocks: {peak} peak and {snap} snapshot edges in {cycles} idle cycles "
+          f"({total_peak} and {total_snap} edges in the run)")
+    chk.check(peak == 0 and snap == 0, "peak and snapshot clocks stopped between searches")
+    chk.check(total_peak > 0 and total_snap > 0, "peak and snapshot clocks ran in the search")
+
+
 def trial(binary, workdir, seed, keep=False):
     rng = np.random.default_rng(1000 + seed)
     prn = int(rng.integers(1, 33))
@@ -694,7 +709,8 @@ def trial(binary, workdir, seed, keep=False):
     path = os.path.join(workdir, f"trial_{seed}.bin")
     n = samples_needed(search, 1)
     model.make_signal(path, n, search.chips, CA_RATE, code_phase, doppler, 40.0, seed)
-    lines = search.writes() + ["start", "wait_done"] + [f"r {a:x}" for a in RESULT_REGS]
+    lines = search.writes() + ["start", "wait_done"] + [f"r {a:x}" for a in RESULT_REGS] + \
+        ["quiet 300"]
     rc, log = run_bench(binary, search, path, lines, 4_000_000)
     if not keep:
         os.remove(path)
@@ -751,6 +767,7 @@ def main():
                   "array clock stopped after the search")
         chk.check(0 < gate_cycles <= bench_cycles,
                   "array clock stopped while the capture was taken")
+        check_quiet(chk, log)
         capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
         check_search(chk, search, capture, regs, captures, handoff, lead, -1)
         rate = CA_RATE * (1 + doppler / model.L1_HZ) / model.FS

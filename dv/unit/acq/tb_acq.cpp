@@ -239,6 +239,17 @@ class Bench {
         uint64_t count = 0;
         words >> count;
         for (uint64_t i = 0; i < count; ++i) Tick();
+      } else if (op == "quiet") {
+        // Let the clock gates close, then count the gated edges over an idle stretch
+        uint64_t count = 0;
+        words >> count;
+        for (int i = 0; i < 32; ++i) Tick();
+        uint32_t peak_edges = top_->peak_edges_o;
+        uint32_t snap_edges = top_->snap_edges_o;
+        for (uint64_t i = 0; i < count; ++i) Tick();
+        std::printf("quiet cycles=%llu peak_edges=%u snapshot_edges=%u total_peak=%u total_snapshot=%u\n",
+                    static_cast<unsigned long long>(count), top_->peak_edges_o - peak_edges,
+                    top_->snap_edges_o - snap_edges, top_->peak_edges_o, top_->snap_edges_o);
       } else if (op == "srst" || op == "srst_code" || op == "srst_handoff") {
         // Wait for a code read or a hand-off in flight when asked
         bool code = op == "srst_code";

@@ -57,7 +57,9 @@ module tb_acq
     output logic                  cap_done_o,
     output logic [CountWidth-1:0] cap_count_o,
     output logic [ FracWidth-1:0] cap_frac_o,
-    output logic                  array_clock_en_o
+    output logic                  array_clock_en_o,
+    output logic [          31:0] peak_edges_o,
+    output logic [          31:0] snap_edges_o
 );
 
   olt_frame_t frame;
@@ -130,5 +132,28 @@ module tb_acq
 
   // Clock gate probe of the replay path and cells
   assign array_clock_en_o = u_acq.array_run || !u_acq.replay_idle || !u_acq.array_idle;
+
+  // Count the edges of the peak and snapshot clocks
+  logic [31:0] peak_edges_q;
+  logic [31:0] snap_edges_q;
+
+  always_ff @(posedge u_acq.u_peak.peak_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_edges_q <= '0;
+    end else begin
+      peak_edges_q <= peak_edges_q + 32'd1;
+    end
+  end
+
+  always_ff @(posedge u_acq.u_acqbuf.snap_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_edges_q <= '0;
+    end else begin
+      snap_edges_q <= snap_edges_q + 32'd1;
+    end
+  end
+
+  assign peak_edges_o = peak_edges_q;
+  assign snap_edges_o = snap_edges_q;
 
 endmodule
