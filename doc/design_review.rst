@@ -500,3 +500,61 @@ same way before its RTL changed.
        cases that delay it, and says that a dump record's decision cycle
        depends on traffic.
      - Top-level exact-cycle test (not yet written)
+
+Idle clock gates
+----------------
+
+The clock gates of ``olt_peak``, the snapshot side of ``olt_acqbuf`` and the
+``olt_dma`` engines were reviewed in the same way before their RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 41
+     - The staging RAM writes in even cycles and reads in odd ones by a
+       toggling flop. Behind the engine gate it stops while the rings are
+       idle, so after the next record the write cycles fall one cycle off
+       and ``rec_ready`` and the bursts move against the ungated design.
+     - medium
+     - The parity flop stays on the free-running clock and is passed in.
+     - ``test-dma`` (every test ends on the same cycle as before the gate)
+   * - 42
+     - ``BREADY`` is registered and rises in the first cycle after reset.
+       With the engine gate closed from reset it would stay low until the
+       first record.
+     - low
+     - The engine clock runs in the first cycle after reset.
+     - ``engine_quiet_a`` (``BREADY`` low while gated), ``test-dma``
+       (``reset``)
+   * - 43
+     - ``olt_peak`` registers ``2L``, the cell count and the hand-off rates
+       from the configuration every cycle. A write between searches leaves
+       them stale behind the closed gate, and the cell count needs two
+       edges.
+     - medium
+     - ``olt_acq`` wakes the peak logic in the cycle after every register
+       write, and the 15-cycle tail covers the second edge.
+     - ``peak_quiet_a`` (compares both with the configuration),
+       ``acq_test``
+   * - 44
+     - An acquisition soft reset in mid-search sends the sequencer idle at
+       once, but drains still leave the array until it is empty, and a
+       hand-off request may still be on the port.
+     - medium
+     - The wake term includes the array clock enable, and a hand-off keeps
+       the peak clock running until its answer.
+     - ``reset_soft_acq``, ``peak_quiet_a``
+   * - 45
+     - The snapshot read word register loads every cycle from the selected
+       bank. A gate that closes with the last read would keep the word of
+       the cycle before the bank output changed.
+     - medium
+     - The snapshot clock runs one cycle after the last bank access or
+       read select load.
+     - ``snap_quiet_a`` (compares the register with its input), ``acq_test``

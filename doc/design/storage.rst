@@ -270,5 +270,9 @@ every lane writes its twelve entries (invalid where idle), and for one frame
 after the last of these ends, so that its last write-backs finish. The dump
 queue and measurement latch stores and their read ports are in ``olt_ctx`` on
 the ungated clock. The acquisition cell array and replay path run from the
-acquisition start until the last drain has been taken by ``olt_peak``. A
-register that must change while its unit is gated is never behind the gate.
+acquisition start until the last drain has been taken by ``olt_peak``.
+``olt_peak`` and the snapshot banks and read side of ``olt_acqbuf`` stop
+between searches, and the dump staging, measurement source and AXI write
+manager of ``olt_dma`` stop while both rings are idle (see the acquisition
+and DMA sections). A register that must change while its unit is gated is
+never behind the gate.
