@@ -818,7 +818,8 @@ decided in an earlier cycle is checked against the old ``RD_IDX``, so at a
 full ring it is dropped and counted. A measurement record is decided 38
 cycles after the band-0 strobe that starts its epoch frame, which is 14
 cycles after the read stage of slot 0 of that frame, provided the latch
-takes the epoch and the measurement ring is not in soft reset. If the
+takes the epoch, the measurement ring is not in soft reset and every beat
+of the ring's previous record has been sent. If the
 ring's soft reset ended, or a ``BASE`` or ``SIZE`` write of the ring
 completed, within 4 cycles of that cycle, the record can be decided up to 3
 cycles later. A dump record is decided when it
