@@ -522,3 +522,101 @@ pipeline, were reviewed in the same way before their RTL.
        on the free clock.
      - ``loop_test`` (``config`` offers dumps in every grid phase),
        ``make latency_target``
+
+Ring room rule
+--------------
+
+The rule that places a record against a ``RD_IDX`` write was reviewed in the
+same way before its RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 43
+     - Firmware frees the last slot of a full ring, and a record is decided
+       in the cycle after the register has taken the write. The check still
+       compares with the old ``RD_IDX`` and drops the record, and no cycle
+       was stated, so a testbench could not tell this drop from a lost
+       slot.
+     - medium
+     - The specification states that a ``RD_IDX`` write frees room for
+       records decided in its completion cycle (``pready_o`` high) and
+       later. The ring compares with the register of the previous cycle,
+       which is that cycle at the ports, and an assertion checks it.
+     - ``test-dma`` (``room_edge``, decisions from 3 cycles before to 2
+       after the completion), ``make formal`` (``dma_room_rule_a``,
+       ``dma_room_edge_c``), ``room_rule_a``
+   * - 44
+     - A measurement record is decided when ``meas_valid`` rises, which
+       the specification did not tie to any port, so a test could not place
+       a record on a given cycle of a ``RD_IDX`` write.
+     - low
+     - The specification gives the decision cycle of a measurement record
+       (38 cycles after the band-0 strobe of the epoch frame) and the
+       cases that delay it, and says that a dump record's decision cycle
+       depends on traffic.
+     - Top-level exact-cycle test (not yet written)
+
+Idle clock gates
+----------------
+
+The clock gates of ``olt_peak``, the snapshot side of ``olt_acqbuf`` and the
+``olt_dma`` engines were reviewed in the same way before their RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 45
+     - The staging RAM writes in even cycles and reads in odd ones by a
+       toggling flop. Behind the engine gate it stops while the rings are
+       idle, so after the next record the write cycles fall one cycle off
+       and ``rec_ready`` and the bursts move against the ungated design.
+     - medium
+     - The parity flop stays on the free-running clock and is passed in.
+     - ``test-dma`` (every test ends on the same cycle as before the gate)
+   * - 46
+     - ``BREADY`` is registered and rises in the first cycle after reset.
+       With the engine gate closed from reset it would stay low until the
+       first record.
+     - low
+     - The engine clock runs in the first cycle after reset.
+     - ``engine_quiet_a`` (``BREADY`` low while gated), ``test-dma``
+       (``reset``)
+   * - 47
+     - ``olt_peak`` registers ``2L``, the cell count and the hand-off rates
+       from the configuration every cycle. A write between searches leaves
+       them stale behind the closed gate, and the cell count needs two
+       edges.
+     - medium
+     - ``olt_acq`` wakes the peak logic in the cycle after every register
+       write, and the 15-cycle tail covers the second edge.
+     - ``peak_quiet_a`` (compares both with the configuration),
+       ``acq_test``
+   * - 48
+     - An acquisition soft reset in mid-search sends the sequencer idle at
+       once, but drains still leave the array until it is empty, and a
+       hand-off request may still be on the port.
+     - medium
+     - The wake term includes the array clock enable, and a hand-off keeps
+       the peak clock running until its answer.
+     - ``reset_soft_acq``, ``peak_quiet_a``
+   * - 49
+     - The snapshot read word register loads every cycle from the selected
+       bank. A gate that closes with the last read would keep the word of
+       the cycle before the bank output changed.
+     - medium
+     - The snapshot clock runs one cycle after the last bank access or
+       read select load.
+     - ``snap_quiet_a`` (compares the register with its input), ``acq_test``

@@ -78,8 +78,20 @@ shift. A measurement record is 49 blocks of 64 bytes, and 49 is formed as
 (measurement) cycles after the index, ``BASE`` or ``SIZE`` changes, and no
 record is accepted or refused before that. The full check is registered in
 two steps (the next index, then the compare with ``RD_IDX``), both of which
-finish within that settle time, so a ``RD_IDX`` write reaches the check one
-cycle later. Within a measurement record the burst address steps
+finish within that settle time.
+
+A decision therefore uses ``RD_IDX`` as the register held it in the cycle
+before. ``olt_dma_regs`` takes a write in the cycle it is offered and
+answers in the next, and ``olt_regs`` raises ``pready_o`` one cycle after
+that, so the register changes in the cycle before the transfer completes
+and the full check follows it in the completion cycle. This is the rule of
+the interface specification. The assertion ``room_rule_a`` in
+``olt_dma_ring`` and the proof ``dma_room_rule_a`` check the unit's side of
+it, and the unit test ``room_edge`` places measurement records around the
+write. The rule depends on the single cycle that ``olt_regs`` adds, so a
+change to the register file's response timing must move this check with it.
+
+Within a measurement record the burst address steps
 inside its 4 KB page, and the page number is incremented only on a carry
 out of the page offset, to keep a 40-bit add out of the burst length path.
 
@@ -142,6 +154,32 @@ counters, empties the staging RAM (dump) or abandons the record and releases
 the latch (measurement), and ``srst_busy`` falls in the next cycle.
 ``DROP_COUNT`` keeps its value. Register accesses to the ring are held while
 it is busy, so the first access after the reset sees the cleared ring.
+
+Clock gating
+~~~~~~~~~~~~
+
+The dump staging (RAM, hold register, decision flags and row buffer), the
+measurement source and the AXI write manager run on ``engine_clk``, which
+``olt_clk_gate`` stops while both rings are idle. The register file, both
+ring state blocks (indices, full check, drop counters, interrupt
+coalescing, soft reset) and the write and read cycle parity of the staging
+RAM stay on the free-running clock, so register reads, the room check and
+the interrupt timeout work while the engines are stopped, and the staging
+RAM keeps its even and odd cycles.
+
+The clock runs in the first cycle after reset, in any cycle with
+``rec_valid``, ``meas_valid`` or ``BVALID`` high or a ring in soft reset,
+and while the staging RAM, its row buffer or its read pipeline holds a
+record, the measurement source is not idle (a record, a release pulse, or
+``meas_valid`` not yet seen low) or a burst is between grant and response.
+Each of these is taken from the cycle in which the engines act on it, so
+the gate adds no cycle to any path and the ports see the same values in
+every cycle as without it. The assertion ``engine_quiet_a`` checks on the
+free-running clock that no record is taken, decided or read, no burst is
+requested, granted or on the bus and no latch access is made while the
+clock is stopped, and ``engine_state_held_a`` checks that the engines'
+outputs hold. The unit test ``basic`` counts the edges of ``engine_clk`` over
+2,000 idle cycles after its traffic and requires none.
 
 Interrupt coalescing
 ~~~~~~~~~~~~~~~~~~~~
@@ -224,3 +262,7 @@ starts from random register contents.
    * - ``stress``
      - Random latency up to 300 cycles, heavy backpressure, small rings and
        a slow reader, records offered back to back
+   * - ``room_edge``
+     - A full measurement ring freed by a ``RD_IDX`` write, with the record
+       decided from 3 cycles before to 2 cycles after the cycle in which the
+       write completes at the block's ports

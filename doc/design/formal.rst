@@ -341,7 +341,7 @@ runs in the same call.
      - pdr
      - Unbounded, both rings
      - Pass
-     - 38 s, 35 s
+     - 160 s, 187 s
      - ``formal``
    * - ``dma_wr_behind_alloc_a``
      - DMA ring
@@ -349,7 +349,7 @@ runs in the same call.
      - pdr
      - Unbounded, both rings
      - Pass
-     - 38 s, 35 s
+     - 160 s, 187 s
      - ``formal``
    * - ``dma_full_check_a``
      - DMA ring
@@ -359,7 +359,7 @@ runs in the same call.
      - pdr
      - Unbounded, both rings
      - Pass
-     - 38 s, 35 s
+     - 160 s, 187 s
      - ``formal``
    * - ``dma_publish_on_last_a``
      - DMA ring
@@ -370,15 +370,27 @@ runs in the same call.
      - pdr
      - Unbounded, both rings
      - Pass
-     - 38 s, 35 s
+     - 160 s, 187 s
      - ``formal``
-   * - ``dma_ring_full_c``, ``dma_ring_wrap_c``
+   * - ``dma_room_rule_a``
      - DMA ring
-     - The ring fills and refuses a record, and the indices wrap
+     - A decision at an open ring compares the next allocation index with
+       ``RD_IDX`` as it stood in the cycle before, so a ``RD_IDX`` write
+       frees room from the completion cycle of its APB transfer
+     - pdr
+     - Unbounded, both rings
+     - Pass
+     - 160 s, 187 s
+     - ``formal``
+   * - ``dma_ring_full_c``, ``dma_ring_wrap_c``, ``dma_room_edge_c``
+     - DMA ring
+     - The ring fills and refuses a record, the indices wrap, and a record
+       is placed in the first cycle that sees the room a ``RD_IDX`` write
+       freed
      - yices
      - 30 cycles
-     - Reached at steps 16 and 20
-     - 5 s
+     - Reached at steps 16, 20 and 7
+     - 17 s
      - ``formal``
    * - ``dma_w_after_aw_a``, ``dma_w_beats_a``, ``dma_w_source_a``
      - DMA AXI
@@ -749,7 +761,11 @@ testbenches apply resets in mid-run.
        arbitrary. Register accesses are free, except that a ``SIZE`` write
        carries at most 4. ``meas_valid`` is free. The subordinate answers
        only bursts whose data it has taken, with any response code.
-       Record contents are not checked.
+       Record contents are not checked. The engines' clock gate is replaced
+       by a model that passes the clock (``dv/formal/olt_clk_gate_fv.sv``),
+       so the proofs see the engines in every cycle. That the closed gate
+       changes nothing is checked only in simulation, by
+       ``engine_quiet_a``.
    * - Hand-off
      - ``olt_ctx_csr``, ``olt_handoff`` and ``olt_ctx_flags`` as
        ``olt_ctx`` connects them (``dv/formal/olt_handoff_slice.sv``), with
