@@ -99,9 +99,11 @@ Running
    * - ``./build/olt_sim --list``
      - Lists the tests and scenarios
    * - ``./build/olt_sim --scenario open_sky --sats 24 --ms 10 --seed 7``
-     - Runs a sky of GPS C/A satellites and prints per-channel prompt
-       power, code and carrier error against truth, and the latency
-       histogram
+     - Runs a sky of GPS C/A satellites with the epoch near the end of the
+       run and prints per-channel prompt power, code and carrier error
+       against truth, lock bits, C/N0 and the latency histogram
+   * - ``make open_sky_scenario``
+     - Runs the command above with ``SEED`` in place of 7
    * - ``./build/olt_sim --scenario jammer --cw-offset 2.3e6 --pulse-duty 0.05``
      - Runs four C/A channels on band 0 with a CW and pulsed
        interference, notch section 0 adapting and the blanker on, and
@@ -797,12 +799,48 @@ for 22,000 pulse samples, every channel had phase, frequency and code lock
 within 0.0014 chip and 0.008 cycle of truth at the epoch, and 40 dump
 records and the measurement record match the model.
 
-``./build/olt_sim --scenario open_sky --sats 24 --ms 10 --seed 7`` passed
-against the design: 240 dump records and the measurement record match the
-model, every code error at the epoch is within 0.0021 chip and every
-carrier error within 0.024 cycle of truth, and the latency histogram has 17
-updates at 72 cycles and 223 at 84 cycles. With the default loop settings
-no channel has set lock by the epoch 5 ms after the start.
+``./build/olt_sim --scenario open_sky --sats 24 --ms 10 --seed 7`` tracks
+24 GPS C/A satellites of 38 to 50 dB-Hz on band 0 with 1 ms integrations
+and the default loop settings, and places the measurement epoch 1,000
+frames before the end of the run, so that the record shows the state at the
+end. ``make open_sky_scenario`` runs it, and CI runs it with seed 7. For
+every channel it prints the prompt power, the code and carrier error
+against truth at the epoch, the dumps before the epoch, the lock bits that
+the detector windows allow by then, the lock bits held and the C/N0
+estimate. The dump-to-NCO latency histogram and the time of the
+measurement record in memory follow.
+
+The lock bits are checked against the lock detector rules of the loop
+engine specification. The phase and frequency counters and the C/N0 window
+count of every channel are replayed from the discriminators in its dump
+records, and the lock bits of every record must equal the replay. The
+measurement entry must hold the lock bits and C/N0 after the last dump at
+least 100 frames (1,200 cycles) before the epoch, or after a later dump
+before the epoch. With ``LOCK_COUNT`` 10 and ``CN0_WINDOW`` 20 (a window of
+16 dumps), phase lock needs 10 dumps in phase, frequency lock 11 dumps
+(the first has no frequency discriminator) and code lock and a C/N0
+estimate 16 dumps. A channel has at most 10 dumps in the 9.975 ms before
+the epoch, the first of them short, so only phase lock is allowed by then,
+and only where all 10 dumps were within ``PLI_THRESH``. A lock bit set
+before its window allows it fails the scenario, as does a channel more
+than 0.1 chip or 0.1 cycle from truth at the epoch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - ``make open_sky_scenario SEED=7``
+     - Pass, 4,839,822 cycles (202 s on the design). 240 dump records and
+       the measurement record match the model. Every channel had 10 dumps
+       before the epoch and holds neither frequency nor code lock, and none
+       has a C/N0 estimate. 6 channels hold phase lock. Of the other 18, 11
+       had their short first dump out of phase (4 of them only that one)
+       and 7 a later dump. Code errors are within 0.0028 chip and carrier
+       errors within 0.034 cycle of truth. All 240 updates merged 84 cycles
+       after their dump, and the measurement record was in memory 906
+       cycles after the epoch.
 
 The scenario ``acq_cold`` runs cold searches of GPS C/A PRNs with
 hand-off. Its results are not part of this page.

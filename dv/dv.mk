@@ -29,7 +29,7 @@ SIM_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial uni
   -Wno-fatal -Wno-lint -Wno-style --output-groups 0 --top-module tb_top -Mdir $(SIM_DIR)/obj -o olt_sim \
   -CFLAGS "$(SIM_CFLAGS)" -MAKEFLAGS "$(SIM_OPT)"
 
-.PHONY: sim tb_selftest latency_target meas_target
+.PHONY: sim tb_selftest latency_target meas_target open_sky_scenario
 
 sim: $(SIM_BIN)
 
@@ -50,6 +50,9 @@ $(SIM_DIR)/olt_selftest: $(SELFTEST_SRCS) $(TB_HDRS)
 
 tb_selftest: $(SIM_DIR)/olt_selftest
 	$(SIM_DIR)/olt_selftest --seed $(SEED)
+
+open_sky_scenario: $(SIM_BIN)
+	$(SIM_BIN) --scenario open_sky --sats 24 --ms 10 --seed $(SEED)
 
 latency_target: $(SIM_BIN)
 	$(SIM_BIN) --test top_all96 --seed $(SEED)

@@ -4,7 +4,9 @@
 #include <cmath>
 #include <cstdio>
 #include <random>
+#include <string>
 
+#include "lock_check.h"
 #include "regmap.h"
 #include "scenario_acq.h"
 #include "tests.h"
@@ -36,6 +38,9 @@ namespace {
 
 constexpr uint64_t kFramesPerMs = 40000;
 
+// Frames from the epoch to the end of a run, more than the 4,800 cycles that its record may take
+constexpr uint64_t kEpochMarginFrames = 1000;
+
 void scenario_open_sky(Harness& harness, const RunOptions& options) {
   if (options.sats < 1 || options.sats > 32) {
     harness.log.error("open_sky takes 1 to 32 GPS C/A satellites, got %d", options.sats);
@@ -63,7 +68,13 @@ void scenario_open_sky(Harness& harness, const RunOptions& options) {
   bring_up(harness);
   harness.enable_time_base();
   uint64_t start = harness.current_frame() + 2000;
-  uint64_t epoch = start + frames / 2;
+
+  // Place the epoch late enough to see the end of the run and early enough for its record to reach memory
+  if (frames < 2 * kEpochMarginFrames) {
+    harness.log.error("open_sky needs at least %.2f ms", 2.0 * kEpochMarginFrames / kFramesPerMs);
+    return;
+  }
+  uint64_t epoch = start + frames - kEpochMarginFrames;
   harness.set_epoch(epoch, 400000);
 
   // One channel per satellite, both loops in hardware
@@ -81,25 +92,44 @@ void scenario_open_sky(Harness& harness, const RunOptions& options) {
 
   harness.run_frames(start + frames - harness.current_frame());
   harness.settle_and_check();
-
-  // Per-channel report against truth
-  std::printf("\n%4s %4s %8s %9s %11s %11s %7s %5s\n", "ch", "prn", "cn0", "doppler", "prompt dB", "code err", "carr err",
-              "lock");
   const olt_model::MeasRecord* record = harness.matched_meas.empty() ? nullptr : &harness.matched_meas.front();
+  if (!record) harness.log.error("no measurement record matched");
+
+  // Dumps that each lock detector needs, from the loop settings
+  const olt_model::LoopConfig& loop = harness.shadow[0].update.loop;
+  LockWindows windows = lock_windows(loop);
+  harness.log.info("%.1f ms to the epoch at 1 ms a dump: phase lock needs %d dumps in phase, frequency lock %d, "
+                   "code lock and C/N0 a window of %d",
+                   double(epoch - start) / kFramesPerMs, windows.phase, windows.freq, windows.code);
+
+  // Per-channel report against truth at the epoch
+  std::printf("\n%4s %4s %6s %8s %9s %9s %8s %5s %7s %6s %8s\n", "ch", "prn", "cn0", "doppler", "prompt dB", "code err",
+              "carr err", "dumps", "allowed", "lock", "C/N0 est");
+  int phase_locked = 0;
   for (int k = 0; k < options.sats; k++) {
     const SatelliteConfig& sat = harness.generator.satellite(sats[k]);
     double power = 0;
-    int dumps = 0;
     for (const olt_model::DumpRecord& dump : harness.matched_dumps[k]) {
       double i = dump.corr[2][0];
       double q = dump.corr[2][1];
       power += i * i + q * q;
-      dumps++;
     }
-    double power_db = dumps ? 10.0 * std::log10(power / dumps + 1e-9) : 0.0;
+    size_t dumps = harness.matched_dumps[k].size();
+    double power_db = dumps ? 10.0 * std::log10(power / double(dumps) + 1e-9) : 0.0;
+
+    // Lock bits of every record against the detector rules, then those the epoch may hold
+    std::vector<LockStep> steps = replay_lock(harness, k, harness.shadow[k].update.loop, harness.matched_dumps[k]);
+    std::vector<const LockStep*> candidates = lock_at_epoch(steps, epoch);
+    const LockStep* last = candidates.back();
+    std::string allowed;
+    allowed += last->phase_dumps >= windows.phase ? "P" : "-";
+    allowed += last->freq_dumps >= windows.freq - 1 ? "F" : "-";
+    allowed += last->window_dumps >= windows.code ? "C" : "-";
+
     double code_error = NAN;
     double carrier_error = NAN;
-    int lock = 0;
+    std::string lock = "none";
+    std::string cn0 = "-";
     if (record && record->entries[k].valid) {
       const olt_model::MeasEntry& entry = record->entries[k];
       auto truth = harness.generator.code_phase(sats[k], record->header.count);
@@ -110,12 +140,33 @@ void scenario_open_sky(Harness& harness, const RunOptions& options) {
                             harness.generator.carrier_phase(sats[k], start);
       carrier_error = nco - truth_cycles;
       carrier_error -= std::round(carrier_error);
-      lock = entry.lock.phase * 4 + entry.lock.freq * 2 + entry.lock.code;
+      lock = std::string(entry.lock.phase ? "P" : "-") + (entry.lock.freq ? "F" : "-") + (entry.lock.code ? "C" : "-");
+      if (last->windows > 0) {
+        char text[16];
+        std::snprintf(text, sizeof text, "%.1f", entry.cn0 / 256.0);
+        cn0 = text;
+      }
+      phase_locked += entry.lock.phase;
+
+      // The epoch holds the lock state and C/N0 after a dump whose update may have merged by then
+      bool found = false;
+      for (const LockStep* step : candidates) found |= step->lock == entry.lock && step->cn0 == entry.cn0;
+      if (!found) harness.log.error("channel %d: lock %s and C/N0 %u at the epoch follow no dump before it", k,
+                                    lock.c_str(), entry.cn0);
+      if ((entry.lock.phase && allowed[0] == '-') || (entry.lock.freq && allowed[1] == '-') ||
+          (entry.lock.code && allowed[2] == '-')) {
+        harness.log.error("channel %d: lock %s at the epoch before its detector window allows it", k, lock.c_str());
+      }
+      if (std::fabs(code_error) > 0.1 || std::fabs(carrier_error) > 0.1) {
+        harness.log.error("channel %d: more than 0.1 chip or 0.1 cycle from truth at the epoch", k);
+      }
+    } else {
+      harness.log.error("channel %d: no valid entry at the epoch", k);
     }
-    std::printf("%4d %4d %8.1f %9.1f %11.1f %11.4f %7.3f %5d\n", k, sat.id, sat.cn0_dbhz, sat.doppler_hz, power_db,
-                code_error, carrier_error, lock);
+    std::printf("%4d %4d %6.1f %8.1f %9.1f %9.4f %8.3f %5d %7s %6s %8s\n", k, sat.id, sat.cn0_dbhz, sat.doppler_hz,
+                power_db, code_error, carrier_error, last->phase_dumps, allowed.c_str(), lock.c_str(), cn0.c_str());
   }
-  std::printf("\n");
+  std::printf("\n%d of %d channels in phase lock at the epoch\n", phase_locked, options.sats);
   harness.latency.print("dump-to-NCO latency to the merge");
   if (harness.latency.worst * 12 > 1200) harness.log.error("latency above 1,200 cycles");
   if (harness.dump_matches == 0) harness.log.error("no dump record matched the model");
