@@ -499,4 +499,5 @@ same way before its RTL changed.
        (38 cycles after the band-0 strobe of the epoch frame) and the
        cases that delay it, and says that a dump record's decision cycle
        depends on traffic.
-     - Top-level exact-cycle test (not yet written)
+     - ``corner_room_rule`` (decisions one cycle before, in and one cycle
+       after the completion of a ``RD_IDX`` write)

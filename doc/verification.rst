@@ -601,6 +601,19 @@ the model, so a pass includes that comparison.
        counts, unread records untouched, later records match
      - CI
      - Pass, seed 1. 223 dump records match.
+   * - ``corner_room_rule``
+     - A measurement ring of two records, full, freed by a ``RD_IDX``
+       write that completes one cycle after, in and one cycle before the
+       record's decision cycle (38 cycles after the band-0 strobe of the
+       epoch frame), each on an epoch moved a few hundred frames ahead.
+       ``WR_IDX`` and ``DROP_COUNT`` after each record must equal those of
+       the model's ring, which takes a write from its completion cycle,
+       and every record written must match the model. A last record
+       checks that the late write freed the slot.
+     - CI
+     - Pass, seeds 1 and 2 (45,957 and 43,785 cycles). The record decided
+       one cycle before the write is dropped and counted, and the two
+       decided in and after the write's cycle are written.
    * - ``corner_arm_boundary``
      - ``ARM`` completing exactly ``CtrlLatency`` cycles before the read
        stage of an integration's last sample, and one cycle later

@@ -919,6 +919,9 @@ class TimeBase {
   uint64_t epoch_period_ = 40000000;
 };
 
+// Cycles from the band-0 strobe of an epoch frame to its measurement record's decision
+constexpr uint64_t kMeasDecisionCycles = 38;
+
 // Ring of records in memory
 class Ring {
  public:
@@ -933,12 +936,17 @@ class Ring {
   uint32_t size() const { return size_; }
   void soft_reset();
 
+  // A RD_IDX write frees room for records decided in its completion cycle and later ones
+  void write_read_index(uint32_t index, uint64_t done_cycle);
+  bool offer_at(uint64_t decision_cycle);
+
  private:
   uint32_t size_;
   bool enable_ = true;
   uint32_t wr_ = 0;
   uint32_t rd_ = 0;
   uint32_t drops_ = 0;
+  std::multimap<uint64_t, uint32_t> read_writes_;
 };
 
 // Dump-to-update latency of one merged update

@@ -308,4 +308,37 @@ Descriptor Descriptor::from_words(const std::array<uint32_t, 32>& w) {
   return d;
 }
 
+// Ring
+
+void Ring::configure(uint32_t size, bool enable) {
+  size_ = size < 2 ? 2 : size;
+  enable_ = enable;
+}
+
+bool Ring::offer() {
+  if (!enable_ || full()) {
+    if (drops_ != 0xFFFFFFFFu) ++drops_;
+    return false;
+  }
+  wr_ = (wr_ + 1) % size_;
+  return true;
+}
+
+void Ring::write_read_index(uint32_t index, uint64_t done_cycle) { read_writes_.emplace(done_cycle, index); }
+
+bool Ring::offer_at(uint64_t decision_cycle) {
+  // Take the writes completed by the decision cycle, that cycle included
+  while (!read_writes_.empty() && read_writes_.begin()->first <= decision_cycle) {
+    rd_ = read_writes_.begin()->second;
+    read_writes_.erase(read_writes_.begin());
+  }
+  return offer();
+}
+
+void Ring::soft_reset() {
+  wr_ = 0;
+  rd_ = 0;
+  read_writes_.clear();
+}
+
 }  // namespace olt_model

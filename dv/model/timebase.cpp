@@ -185,25 +185,4 @@ uint64_t TimeBase::first_frame_at_or_after(uint64_t cycle, int slot) const {
   return (cycle - base + kCyclesPerFrame - 1) / kCyclesPerFrame;
 }
 
-// Ring
-
-void Ring::configure(uint32_t size, bool enable) {
-  size_ = size < 2 ? 2 : size;
-  enable_ = enable;
-}
-
-bool Ring::offer() {
-  if (!enable_ || full()) {
-    if (drops_ != 0xFFFFFFFFu) ++drops_;
-    return false;
-  }
-  wr_ = (wr_ + 1) % size_;
-  return true;
-}
-
-void Ring::soft_reset() {
-  wr_ = 0;
-  rd_ = 0;
-}
-
 }  // namespace olt_model

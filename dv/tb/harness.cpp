@@ -124,7 +124,7 @@ void Harness::configure_rings(uint64_t dump_base, uint32_t dump_size, uint64_t m
   }
 }
 
-void Harness::drain_rings() {
+void Harness::drain_rings(bool release) {
   last_drain_ = env.cycle();
   for (RingConfig* ring : {&dump_ring, &meas_ring}) {
     if (ring->size == 0) continue;
@@ -162,7 +162,7 @@ void Harness::drain_rings() {
       ring->read_index = (ring->read_index + 1) % ring->size;
       ring->received++;
     }
-    apb.write(ring->reg + regmap::kRingRdIdx, ring->read_index);
+    if (release) apb.write(ring->reg + regmap::kRingRdIdx, ring->read_index);
   }
 }
 

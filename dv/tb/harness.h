@@ -98,7 +98,8 @@ class Harness {
   RingConfig dump_ring;
   RingConfig meas_ring;
   void configure_rings(uint64_t dump_base, uint32_t dump_size, uint64_t meas_base, uint32_t meas_size);
-  void drain_rings();
+  // Read and compare the published records; with release clear, RD_IDX is left for the test to write
+  void drain_rings(bool release = true);
   uint64_t drain_interval = 4096;
   bool drain_paused = false;
 

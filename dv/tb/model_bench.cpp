@@ -42,6 +42,7 @@ void ModelBench::reset() {
   aw_sent_ = false;
   outstanding_ = 0;
   meas_ = MeasRecord();
+  meas_decisions_.clear();
 }
 
 void ModelBench::apb_access(const Pins& pins, uint32_t* rdata, bool* error, bool apply) {
@@ -317,7 +318,7 @@ void ModelBench::process_slot(uint64_t cycle) {
   if (epoch && slot == 11) {
     meas_.header.count = count;
     meas_.header.sequence = epoch_sequence_++;
-    queue_record(true, meas_.pack());
+    meas_decisions_.push_back({frame0_ + 12 * count + kMeasDecisionCycles, meas_});
   }
 }
 
@@ -368,6 +369,12 @@ void ModelBench::edge(Pins& pins) {
     frames_.push_back(frame);
   }
   process_slot(cycle_);
+
+  // Measurement records at their decision cycles
+  while (!meas_decisions_.empty() && meas_decisions_.front().first <= cycle_) {
+    queue_record(true, meas_decisions_.front().second.pack());
+    meas_decisions_.pop_front();
+  }
 
   // One probe event a cycle; lanes that merge together are reported in turn
   probe_valid_ = !probe_queue_.empty();

@@ -72,6 +72,7 @@ class ModelBench : public Bench {
   uint64_t frame0_ = 0;
   std::deque<Frame> frames_;
   olt_model::MeasRecord meas_;
+  std::deque<std::pair<uint64_t, olt_model::MeasRecord>> meas_decisions_;  // decision cycle, record
 
   // Loop engine queue: dump ready cycle and the update
   struct Pending {

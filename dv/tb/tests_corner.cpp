@@ -126,6 +126,89 @@ void test_corner_ring_full(Harness& harness, const RunOptions& options) {
   require_matches(harness, 127 + 96, 0);
 }
 
+// Corner: a full measurement ring freed by a RD_IDX write that completes one cycle after, in and one cycle
+// before a record's decision cycle
+void test_corner_room_rule(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  harness.hard_reset();
+  harness.configure_rings(0x8000'0000ull, 16, 0x9000'0000ull, 2);
+  harness.enable_time_base();
+  harness.drain_paused = true;
+  olt_model::Ring model(2);
+  model.configure(2, true);
+
+  // Measure the access time on a write of the value RD_IDX already holds
+  uint32_t read_index_reg = kMeasRing + kRingRdIdx;
+  int access = calibrate_write(harness, read_index_reg, 0);
+  harness.log.info("RD_IDX write takes %d cycles", access);
+
+  // Write completion minus decision cycle; the first record fills the ring and the last uses the late write
+  struct Case {
+    const char* name;
+    bool write;
+    int offset;
+  };
+  const Case cases[] = {{"fill the ring", false, 0},
+                        {"decided in the write's cycle", true, 0},
+                        {"decided one cycle after the write", true, -1},
+                        {"decided one cycle before the write", true, 1},
+                        {"decided after the late write", false, 0}};
+  int hits = 0;
+  for (const Case& one : cases) {
+    // Move the epoch to a frame a few hundred frames ahead
+    uint64_t epoch = harness.current_frame() + 300 + rng() % 200;
+    harness.apb.write(kEpochCtrl, 0);
+    harness.set_epoch(epoch, 400000);
+    uint64_t decision = harness.frame0_cycle() + 12 * epoch + olt_model::kMeasDecisionCycles;
+
+    // Free the slot of the record read last, timed against the decision
+    uint64_t done = 0;
+    if (one.write) {
+      uint64_t target = decision + one.offset;
+      done = write_at(harness, target, access, read_index_reg, harness.meas_ring.read_index);
+      model.write_read_index(harness.meas_ring.read_index, done);
+      if (done == target) {
+        hits++;
+      } else {
+        harness.log.error("%s: RD_IDX write done at cycle %llu, wanted %llu", one.name, (unsigned long long)done,
+                          (unsigned long long)target);
+      }
+    }
+    bool placed = model.offer_at(decision);
+    if (one.write) {
+      harness.log.info("%s: epoch %llu decided in cycle %llu, RD_IDX write done %+lld cycles from it, model %s",
+                       one.name, (unsigned long long)epoch, (unsigned long long)decision,
+                       (long long)done - (long long)decision, placed ? "writes it" : "drops it");
+    } else {
+      harness.log.info("%s: epoch %llu decided in cycle %llu, model %s", one.name, (unsigned long long)epoch,
+                       (unsigned long long)decision, placed ? "writes it" : "drops it");
+    }
+
+    // Let the record reach memory and the model pass the epoch, then read what was published
+    run_to_frame(harness, epoch + harness.model_lag + 200);
+    if (!placed) {
+      for (auto it = harness.expected_meas.begin(); it != harness.expected_meas.end(); ++it) {
+        if (it->header.count == epoch) {
+          harness.expected_meas.erase(it);
+          break;
+        }
+      }
+    }
+    harness.drain_rings(false);
+    uint32_t write_index = harness.apb.read(kMeasRing + kRingWrIdx);
+    uint32_t drops = harness.apb.read(kMeasRing + kRingDropCount);
+    std::printf("%-36s WR_IDX %u DROP_COUNT %u, model %u and %u\n", one.name, write_index, drops, model.write_index(),
+                model.drops());
+    expect_eq(harness, write_index, model.write_index(), "measurement ring WR_IDX");
+    expect_eq(harness, drops, model.drops(), "measurement ring DROP_COUNT");
+  }
+  if (hits != 3) harness.log.error("%d of 3 RD_IDX writes landed on their cycles", hits);
+  expect_eq(harness, model.drops(), 1, "records the model drops");
+  harness.drain_paused = false;
+  harness.settle_and_check(2000);
+  require_matches(harness, 0, 4);
+}
+
 // Corner: an arm write completing in the cycle that decides its boundary, and one cycle later
 void test_corner_arm_boundary(Harness& harness, const RunOptions& options) {
   std::mt19937_64 rng(options.seed);
@@ -660,6 +743,8 @@ void test_latency_def(Harness& harness, const RunOptions& options) {
 void register_corner_tests(std::vector<TestCase>& tests) {
   tests.push_back({"corner_epoch_dump", 3000000, test_corner_epoch_dump, "code rollover, dump and epoch on one sample"});
   tests.push_back({"corner_ring_full", 5000000, test_corner_ring_full, "all 96 channels dump while the ring is full"});
+  tests.push_back({"corner_room_rule", 200000, test_corner_room_rule,
+                   "RD_IDX write frees a full measurement ring for decisions from its completion cycle"});
   tests.push_back({"corner_arm_boundary", 6000000, test_corner_arm_boundary,
                    "arm completing in the boundary's deciding cycle and one cycle later"});
   tests.push_back({"axi_backpressure", 3000000, test_axi_backpressure, "random AW and W backpressure"});
