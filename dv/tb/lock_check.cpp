@@ -55,7 +55,8 @@ std::vector<LockStep> replay_lock(Harness& harness, int channel, const LoopConfi
                           (!previous || record.carr_gen != previous->carr_gen || previous->carr_mode);
     bool code_reseed = !record.code_mode &&
                        (!previous || record.code_gen != previous->code_gen || previous->code_mode);
-    if (!previous || carrier_reseed || code_reseed) {
+    bool first = !previous;
+    if (first || carrier_reseed || code_reseed) {
       state = LockStep{};
       phase_count = freq_count = window_count = 0;
       history = false;
@@ -66,7 +67,10 @@ std::vector<LockStep> replay_lock(Harness& harness, int channel, const LoopConfi
     state.count = record.count;
     bool completed = false;
 
-    if (record.zero_power) {
+    // The first dump after the start counts in no detector and leaves the FLL history clear
+    if (first) {
+      state.lock = olt_model::Lock{};
+    } else if (record.zero_power) {
       phase_count = freq_count = 0;
       history = false;
       state.lock = olt_model::Lock{};

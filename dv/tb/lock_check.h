@@ -17,8 +17,9 @@ struct LockStep {
   int windows = 0;      // windows completed since the last reseed
 };
 
-// Replay the lock detectors and the C/N0 window count over a channel's records, from the records' own
-// discriminators, and report every record whose lock bits or C/N0 break the rules
+// Replay the lock detectors and the C/N0 window count over the records of one start of a channel, from the
+// records' own discriminators, and report every record whose lock bits or C/N0 break the rules. The first
+// record is the start's first dump.
 std::vector<LockStep> replay_lock(Harness& harness, int channel, const olt_model::LoopConfig& loop,
                                   const std::vector<olt_model::DumpRecord>& records);
 
@@ -26,7 +27,7 @@ std::vector<LockStep> replay_lock(Harness& harness, int channel, const olt_model
 // dump less than 100 frames (1,200 cycles) before the epoch may or may not have merged, so both are offered.
 std::vector<const LockStep*> lock_at_epoch(const std::vector<LockStep>& steps, uint64_t epoch);
 
-// Dumps that a detector needs before its flag can be set
+// Dumps after the first dump that a detector needs before its flag can be set
 struct LockWindows {
   int phase = 0;
   int freq = 0;

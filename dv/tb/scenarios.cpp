@@ -98,8 +98,8 @@ void scenario_open_sky(Harness& harness, const RunOptions& options) {
   // Dumps that each lock detector needs, from the loop settings
   const olt_model::LoopConfig& loop = harness.shadow[0].update.loop;
   LockWindows windows = lock_windows(loop);
-  harness.log.info("%.1f ms to the epoch at 1 ms a dump: phase lock needs %d dumps in phase, frequency lock %d, "
-                   "code lock and C/N0 a window of %d",
+  harness.log.info("%.1f ms to the epoch at 1 ms a dump; after the first dump, phase lock needs %d dumps in phase, "
+                   "frequency lock %d and code lock and C/N0 a window of %d",
                    double(epoch - start) / kFramesPerMs, windows.phase, windows.freq, windows.code);
 
   // Per-channel report against truth at the epoch

@@ -10,6 +10,7 @@
 #include <random>
 #include <set>
 
+#include "lock_check.h"
 #include "regmap.h"
 #include "tests.h"
 
@@ -247,6 +248,7 @@ void test_notch_sections(Harness& harness, const RunOptions& options) {
 // the model.
 constexpr uint32_t kBlankHoldoff = 0x14;
 constexpr uint32_t kAidRatioL5 = 36472;
+constexpr double kCn0Tolerance = 3.0;
 
 double phase_hz(uint32_t phase) { return double(int32_t(phase << 8) >> 8) * 40e6 / 16777216.0; }
 
@@ -379,28 +381,63 @@ void test_jammer_band1(Harness& harness, const RunOptions& options) {
   if (blanked < 0.9 * pulse_samples) harness.log.error("fewer samples blanked than 90 %% of the pulse samples");
   expect_eq(harness, harness.apb.read(0x300 + kBlankCount), 0, "band 0 BLANK_COUNT");
 
-  // Channels on their signals at the epoch. Code lock is only reported, because in this run it rests on one
-  // C/N0 window of four dumps, the first of which is the short first integration.
+  // Channels on their signals at the epoch, with the lock state that the detector rules give by then
   const olt_model::MeasRecord* record = harness.matched_meas.empty() ? nullptr : &harness.matched_meas.front();
   if (!record) harness.log.error("no measurement record matched");
-  std::printf("\n%4s %11s %9s %5s %10s\n", "ch", "code err", "carr err", "lock", "C/N0 dB-Hz");
-  for (int k = 0; record && k < count; k++) {
-    const olt_model::MeasEntry& entry = record->entries[k];
-    auto truth = harness.generator.code_phase(sats[k], record->header.count);
-    double code_error = entry.chip + entry.code_frac / 4294967296.0 - (truth.chip + truth.fraction);
-    code_error -= 10230.0 * std::round(code_error / 10230.0);
-    double nco = entry.carr_cycles + (double(entry.carr_phase) - double(harness.shadow[k].start.start_phase)) / 4294967296.0;
-    double carrier_error = nco - (harness.generator.carrier_phase(sats[k], record->header.count) -
-                                  harness.generator.carrier_phase(sats[k], start));
-    carrier_error -= std::round(carrier_error);
-    int lock = entry.lock.phase * 4 + entry.lock.freq * 2 + entry.lock.code;
-    std::string cn0;
-    for (const DumpRecord& dump : harness.matched_dumps[k]) cn0 += " " + std::to_string(dump.cn0 / 256);
-    std::printf("%4d %11.4f %9.3f %5d %s\n", k, code_error, carrier_error, lock, cn0.c_str());
-    if (!entry.valid || std::fabs(code_error) > 0.1 || std::fabs(carrier_error) > 0.1) {
-      harness.log.error("channel %d lost its signal under interference", k);
+  std::printf("\n%4s %6s %11s %9s %5s %s\n", "ch", "cn0", "code err", "carr err", "lock", "C/N0 of each window");
+  for (int k = 0; k < count; k++) {
+    const SatelliteConfig& sat = harness.generator.satellite(sats[k]);
+    const olt_model::LoopConfig& loop = harness.shadow[k].update.loop;
+    const std::vector<DumpRecord>& dumps = harness.matched_dumps[k];
+    std::vector<LockStep> steps = replay_lock(harness, k, loop, dumps);
+    double code_error = NAN;
+    double carrier_error = NAN;
+    std::string lock = "none";
+    if (record) {
+      const olt_model::MeasEntry& entry = record->entries[k];
+      auto truth = harness.generator.code_phase(sats[k], record->header.count);
+      code_error = entry.chip + entry.code_frac / 4294967296.0 - (truth.chip + truth.fraction);
+      code_error -= 10230.0 * std::round(code_error / 10230.0);
+      double nco = entry.carr_cycles + (double(entry.carr_phase) - double(harness.shadow[k].start.start_phase)) / 4294967296.0;
+      carrier_error = nco - (harness.generator.carrier_phase(sats[k], record->header.count) -
+                             harness.generator.carrier_phase(sats[k], start));
+      carrier_error -= std::round(carrier_error);
+      lock = std::string(entry.lock.phase ? "P" : "-") + (entry.lock.freq ? "F" : "-") + (entry.lock.code ? "C" : "-");
+      if (!entry.valid || std::fabs(code_error) > 0.1 || std::fabs(carrier_error) > 0.1) {
+        harness.log.error("channel %d lost its signal under interference", k);
+      }
+      if (!entry.lock.phase) harness.log.error("channel %d without phase lock", k);
+      bool found = false;
+      for (const LockStep* step : lock_at_epoch(steps, record->header.count)) {
+        found |= step->lock == entry.lock && step->cn0 == entry.cn0;
+      }
+      if (!found) harness.log.error("channel %d: lock %s and C/N0 %u at the epoch follow no dump before it", k,
+                                    lock.c_str(), entry.cn0);
     }
-    if (!entry.lock.phase) harness.log.error("channel %d without phase lock", k);
+
+    // Code lock and C/N0 within 3 dB of truth from the first full window on
+    std::string windows;
+    int last_windows = 0;
+    for (size_t i = 0; i < steps.size(); i++) {
+      if (steps[i].windows == 0) continue;
+      if (!dumps[i].lock.code) {
+        harness.log.error("channel %d: no code lock in the dump at %llu, after its first full C/N0 window", k,
+                          (unsigned long long)dumps[i].count);
+      }
+      if (steps[i].windows == last_windows) continue;
+      last_windows = steps[i].windows;
+      double estimate = dumps[i].cn0 / 256.0;
+      char text[16];
+      std::snprintf(text, sizeof text, " %.1f", estimate);
+      windows += text;
+      if (std::fabs(estimate - sat.cn0_dbhz) > kCn0Tolerance) {
+        harness.log.error("channel %d: C/N0 %.1f dB-Hz in the window ending at %llu, truth %.1f dB-Hz", k, estimate,
+                          (unsigned long long)dumps[i].count, sat.cn0_dbhz);
+      }
+    }
+    if (last_windows == 0) harness.log.error("channel %d: no C/N0 window completed", k);
+    std::printf("%4d %6.1f %11.4f %9.3f %5s%s\n", k, sat.cn0_dbhz, code_error, carrier_error, lock.c_str(),
+                windows.c_str());
   }
   std::printf("%llu dump records matched\n", (unsigned long long)harness.dump_matches);
   if (harness.dump_matches < uint64_t(count) * uint64_t(ms - 1)) harness.log.error("too few dump records matched");
