@@ -200,6 +200,7 @@ Sample FrontEnd::process(const RawSample& raw_in, bool present, uint64_t count) 
   blanked_ = blank;
 
   // Run both notch sections
+  std::array<std::array<int64_t, 2>, 2> feedback{};
   for (int k = 0; k < 2; ++k) {
     NotchState& n = notch_[k];
     const FrontEndConfig::Notch& cfg = config_.notch[k];
@@ -210,11 +211,7 @@ Sample FrontEnd::process(const RawSample& raw_in, bool present, uint64_t count) 
       int64_t k_q = (int64_t(n.c) * n.w_q + int64_t(n.s) * n.w_i + (1 << 17)) >> 18;
       y[0] = sat(static_cast<int32_t>(x[0] + k_i), 2047);
       y[1] = sat(static_cast<int32_t>(x[1] + k_q), 2047);
-      int64_t g = int64_t(y[1]) * k_i - int64_t(y[0]) * k_q;
-      if (cfg.adapt && !blank) {
-        if (g > 0) n.phase = (n.phase - uint32_t(cfg.step)) & 0xFFFFFF;
-        if (g < 0) n.phase = (n.phase + uint32_t(cfg.step)) & 0xFFFFFF;
-      }
+      feedback[k] = {k_i, k_q};
       int32_t r = cfg.rho_shift;
       n.w_i = 8 * y[0] - ((8 * y[0]) >> r) - 8 * x[0];
       n.w_q = 8 * y[1] - ((8 * y[1]) >> r) - 8 * x[1];
@@ -228,6 +225,16 @@ Sample FrontEnd::process(const RawSample& raw_in, bool present, uint64_t count) 
     n.y = {y[0], y[1]};
     x[0] = y[0];
     x[1] = y[1];
+  }
+
+  // Adapt both sections on the output of the cascade
+  for (int k = 0; k < 2; ++k) {
+    const FrontEndConfig::Notch& cfg = config_.notch[k];
+    if (!cfg.enable || !cfg.adapt || blank) continue;
+    NotchState& n = notch_[k];
+    int64_t g = int64_t(x[1]) * feedback[k][0] - int64_t(x[0]) * feedback[k][1];
+    if (g > 0) n.phase = (n.phase - uint32_t(cfg.step)) & 0xFFFFFF;
+    if (g < 0) n.phase = (n.phase + uint32_t(cfg.step)) & 0xFFFFFF;
   }
 
   // Requantize to three bits

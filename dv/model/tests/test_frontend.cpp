@@ -152,6 +152,46 @@ MODEL_TEST(frontend_notch_tracks_cw) {
   CHECK_NEAR(median, 2.3e6, 5000.0);
 }
 
+MODEL_TEST(frontend_notch_two_tones) {
+  // Equal CWs 3 MHz apart; both sections adapt from 0 Hz on the cascade output
+  FrontEnd fe(0);
+  for (uint32_t k = 0; k < 2; ++k) {
+    fe.write_reg(0x24 + 16 * k, 64);
+    fe.write_reg(0x20 + 16 * k, (5u << 8) | 3);
+  }
+  std::mt19937_64 rng(5);
+  std::normal_distribution<double> noise(0.0, 1.5);
+  const double tones[2] = {2.3e6, -0.7e6};
+  std::vector<double> tracked[2];
+  for (int n = 0; n < 336000; ++n) {
+    double i = noise(rng);
+    double q = noise(rng);
+    for (double tone : tones) {
+      double phase = 2 * M_PI * std::fmod(tone / 40e6 * n, 1.0);
+      i += 3 * std::cos(phase);
+      q += 3 * std::sin(phase);
+    }
+    fe.process(raw(std::clamp<int>(std::lround(i), -8, 7), std::clamp<int>(std::lround(q), -8, 7)), true, n);
+    if (n >= 320000 && (n - 320000) % 1000 == 0) {
+      for (uint32_t k = 0; k < 2; ++k) {
+        int32_t p = static_cast<int32_t>(fe.read_reg(0x28 + 16 * k) << 8) >> 8;
+        tracked[k].push_back(p * 40e6 / 16777216.0);
+      }
+    }
+  }
+
+  // Each section within 5 kHz of a different tone
+  double median[2];
+  for (int k = 0; k < 2; ++k) {
+    std::sort(tracked[k].begin(), tracked[k].end());
+    median[k] = tracked[k][tracked[k].size() / 2];
+  }
+  std::printf("    sections at %.0f Hz and %.0f Hz\n", median[0], median[1]);
+  int first = std::fabs(median[0] - tones[0]) < std::fabs(median[0] - tones[1]) ? 0 : 1;
+  CHECK_NEAR(median[0], tones[first], 5000.0);
+  CHECK_NEAR(median[1], tones[1 - first], 5000.0);
+}
+
 MODEL_TEST(block_front_end_write_timing) {
   Block b;
   b.set_frame0_cycle(100);
