@@ -243,9 +243,9 @@ void test_notch_sections(Harness& harness, const RunOptions& options) {
   std::remove(path);
 }
 
-// Jammer on band 1: two CWs, one per notch section with both adapting at once, pulses and the blanker, with
-// tracking channels on band 1. Coefficients are checked by SciPy, and the frozen state and every dump against
-// the model.
+// Two CWs on one band: sections read together from this sample after the enable on, as the specification's
+// two-tone limits assume
+constexpr uint64_t kTwoToneSettle = 320000;
 constexpr uint32_t kBlankHoldoff = 0x14;
 constexpr uint32_t kAidRatioL5 = 36472;
 constexpr double kCn0Tolerance = 3.0;
@@ -253,12 +253,62 @@ constexpr double kCn0Tolerance = 3.0;
 double phase_hz(uint32_t phase) { return double(int32_t(phase << 8) >> 8) * 40e6 / 16777216.0; }
 
 uint32_t phase_word(double hz) { return uint32_t(std::lround(hz * 16777216.0 / 40e6)) & 0xFFFFFF; }
+// Run to each of the sixteen readings of both sections of the given bands and write them for the SciPy check
+void read_two_tones(Harness& harness, const std::vector<int>& bands, uint64_t enabled,
+                    const std::array<std::array<double, 2>, 2>& tones, FILE* reads) {
+  std::printf("\n%10s", "frame");
+  for (int band : bands) std::printf("   band %d sec 0 (Hz)   band %d sec 1 (Hz)", band, band);
+  std::printf("\n");
+  for (int read = 0; read < 16; read++) {
+    harness.run_frames(enabled + kTwoToneSettle + 1000 * read - harness.current_frame());
+    std::printf("%10llu", (unsigned long long)harness.current_frame());
+    for (int band : bands) {
+      uint32_t base = 0x300 + 0x100 * band;
+      for (int k = 0; k < 2; k++) {
+        uint32_t coef = harness.apb.read(base + kNotchCoef[k]);
+        uint32_t phase = harness.apb.read(base + kNotchPhase[k]);
+        std::fprintf(reads, "%d %d %d %u 0x%08x 0x%06x %.1f,%.1f\n", band, k, read, kRhoShift, coef, phase,
+                     tones[band][0], tones[band][1]);
+        std::printf(" %20.0f", phase_hz(phase));
+      }
+    }
+    std::printf("\n");
+  }
+}
+
+// Stop adapting, then the frozen phases and coefficients of both sections must equal the model's
+void check_frozen_sections(Harness& harness, int band) {
+  uint32_t base = 0x300 + 0x100 * band;
+  const olt_model::FrontEnd& model = harness.front_end[band];
+  for (int k = 0; k < 2; k++) {
+    uint32_t phase = harness.apb.read(base + kNotchPhase[k]);
+    uint32_t coef = harness.apb.read(base + kNotchCoef[k]);
+    std::printf("band %d section %d frozen at %.0f Hz, model phase 0x%06x\n", band, k, phase_hz(phase),
+                model.read_reg(kNotchPhase[k]));
+    char what[48];
+    std::snprintf(what, sizeof what, "band %d NOTCH%d_PHASE", band, k);
+    expect_eq(harness, phase, model.read_reg(kNotchPhase[k]), what);
+    std::snprintf(what, sizeof what, "band %d NOTCH%d_COEF", band, k);
+    expect_eq(harness, coef, model.read_reg(kNotchCoef[k]), what);
+  }
+}
+
+// Run the SciPy check of the readings
+void run_notch_response(Harness& harness, const char* path, const char* sections) {
+  const char* root = std::getenv("OLT_ROOT");
+  std::string command = std::string("python3 ") + (root ? root : ".") + "/dv/tb/notch_response.py --sections " +
+                        sections + " " + path;
+  std::printf("running %s\n", command.c_str());
+  std::fflush(stdout);
+  int status = std::system(command.c_str());
+  if (status != 0) harness.log.error("notch response check failed (exit status %d)", status);
+}
 
 void test_jammer_band1(Harness& harness, const RunOptions& options) {
   const int band = 1;
   const uint32_t base = 0x300 + 0x100 * band;
   const int count = 3;
-  const double ms = 5.0;
+  const double ms = 9.1;
 
   // CWs of amplitude 3 input steps in noise of 1.5 steps per component, as the specification's limits assume
   olt_model::GeneratorConfig config;
@@ -266,7 +316,6 @@ void test_jammer_band1(Harness& harness, const RunOptions& options) {
   config.scale = 1.5;
   harness.generator = olt_model::SignalGenerator(config);
   const double tone_hz[2] = {2.3e6, -3.1e6 - 0.2e6 * double(options.seed % 4)};
-  const double start_hz[2] = {1.0e6, -1.0e6};
   for (int k = 0; k < 2; k++) {
     olt_model::CwTone tone;
     tone.band = band;
@@ -303,17 +352,16 @@ void test_jammer_band1(Harness& harness, const RunOptions& options) {
   for (int k = 0; k < count; k++) harness.load_memory_code(k, harness.generator.primary_code(sats[k]));
   harness.enable_time_base();
 
-  // Each section starts on the side of its own tone, then both adapt together
+  // Both sections start at 0 Hz and adapt together
   for (int k = 0; k < 2; k++) {
-    harness.write_front_end(band, kNotchPhase[k], phase_word(start_hz[k]));
+    harness.write_front_end(band, kNotchPhase[k], 0);
     harness.write_front_end(band, kNotchStep[k], kStep);
   }
   for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchCtrl[k], 3u | kRhoShift << 8);
   harness.write_front_end(band, kBlankHoldoff, 4);
   harness.write_front_end(band, kBlankCtrl, 1u | 768u << 16);
   uint64_t enabled = harness.current_frame();
-  harness.log.info("sections adapting from %.0f Hz and %.0f Hz at frame %llu", start_hz[0], start_hz[1],
-                   (unsigned long long)enabled);
+  harness.log.info("both sections adapting from 0 Hz at frame %llu", (unsigned long long)enabled);
 
   // Channels on band 1 with both loops in hardware
   uint64_t start = harness.current_frame() + 2000;
@@ -327,7 +375,10 @@ void test_jammer_band1(Harness& harness, const RunOptions& options) {
     desc.update.loop = default_loop_config();
     desc.update.loop.aid_ratio = kAidRatioL5;
     desc.update.loop.lock_count = 4;
-    desc.update.loop.cn0_window = 4;
+
+    // One window of eight dumps completes within the run; a window of four spreads the estimate by about
+    // 4 dB either way
+    desc.update.loop.cn0_window = 8;
     harness.write_descriptor(k, desc);
     expect_true(harness, harness.go(k), "go refused");
   }
@@ -340,19 +391,8 @@ void test_jammer_band1(Harness& harness, const RunOptions& options) {
     return;
   }
 
-  // Sixteen readings of both sections 1,000 samples apart from 48,000 samples after the enable on
-  std::printf("\n%10s %16s %16s\n", "frame", "section 0 (Hz)", "section 1 (Hz)");
-  for (int read = 0; read < 16; read++) {
-    harness.run_frames(enabled + 48000 + 1000 * read - harness.current_frame());
-    double hz[2];
-    for (int k = 0; k < 2; k++) {
-      uint32_t coef = harness.apb.read(base + kNotchCoef[k]);
-      uint32_t phase = harness.apb.read(base + kNotchPhase[k]);
-      hz[k] = phase_hz(phase);
-      std::fprintf(reads, "%d %d %d %u 0x%08x 0x%06x %.1f\n", band, k, read, kRhoShift, coef, phase, tone_hz[k]);
-    }
-    std::printf("%10llu %16.0f %16.0f\n", (unsigned long long)harness.current_frame(), hz[0], hz[1]);
-  }
+  // Sixteen readings of both sections from the settling time on
+  read_two_tones(harness, {band}, enabled, {{{{0.0, 0.0}}, {{tone_hz[0], tone_hz[1]}}}}, reads);
   std::fclose(reads);
   harness.run_frames(start + frames - harness.current_frame());
 
@@ -362,17 +402,7 @@ void test_jammer_band1(Harness& harness, const RunOptions& options) {
   uint64_t frozen = harness.current_frame();
   harness.settle_and_check();
   const olt_model::FrontEnd& model = harness.front_end[band];
-  for (int k = 0; k < 2; k++) {
-    uint32_t phase = harness.apb.read(base + kNotchPhase[k]);
-    uint32_t coef = harness.apb.read(base + kNotchCoef[k]);
-    std::printf("section %d frozen at %.0f Hz (CW %.0f Hz), model phase 0x%06x\n", k, phase_hz(phase), tone_hz[k],
-                model.read_reg(kNotchPhase[k]));
-    char what[48];
-    std::snprintf(what, sizeof what, "band 1 NOTCH%d_PHASE", k);
-    expect_eq(harness, phase, model.read_reg(kNotchPhase[k]), what);
-    std::snprintf(what, sizeof what, "band 1 NOTCH%d_COEF", k);
-    expect_eq(harness, coef, model.read_reg(kNotchCoef[k]), what);
-  }
+  check_frozen_sections(harness, band);
   uint32_t blanked = harness.apb.read(base + kBlankCount);
   expect_eq(harness, blanked, model.read_reg(kBlankCount), "band 1 BLANK_COUNT");
   uint64_t pulse_samples = 0;
@@ -442,14 +472,64 @@ void test_jammer_band1(Harness& harness, const RunOptions& options) {
   std::printf("%llu dump records matched\n", (unsigned long long)harness.dump_matches);
   if (harness.dump_matches < uint64_t(count) * uint64_t(ms - 1)) harness.log.error("too few dump records matched");
 
-  // Response of both sections at their own tones, computed by SciPy. The specification states its limits for
-  // one CW, so the tracked frequency is only reported here; the depth at the own tone shows convergence.
-  const char* root = std::getenv("OLT_ROOT");
-  std::string command = std::string("python3 ") + (root ? root : ".") + "/dv/tb/notch_response.py --two-cw --sections 1:0,1:1 " + path;
-  std::printf("running %s\n", command.c_str());
-  std::fflush(stdout);
-  int status = std::system(command.c_str());
-  if (status != 0) harness.log.error("notch response check failed (exit status %d)", status);
+  // Each section on a different tone and the cascade's depth at both, computed by SciPy
+  run_notch_response(harness, path, "1:0,1:1");
+  std::remove(path);
+}
+
+// Two CWs 6 dB apart on each band at the ends of the specification's two-tone limits: the stronger above and
+// 6 MHz away on band 0, the stronger below and 1 MHz away on band 1
+void test_notch_two_tone(Harness& harness, const RunOptions& options) {
+  olt_model::GeneratorConfig config;
+  config.seed = options.seed;
+  config.scale = 1.5;
+  harness.generator = olt_model::SignalGenerator(config);
+  const double spacings[2] = {6.0e6, 1.0e6};
+  std::array<std::array<double, 2>, 2> tones{};
+  for (int band = 0; band < 2; band++) {
+    tones[band] = {2.3e6, 2.3e6 - spacings[band]};
+
+    // Amplitudes of 3 and 1.5 input steps in noise of 1.5 steps
+    for (int k = 0; k < 2; k++) {
+      olt_model::CwTone tone;
+      tone.band = band;
+      tone.offset_hz = tones[band][k];
+      tone.power_db = k == band ? 20.0 * std::log10(2.0) : 0.0;
+      harness.generator.add_cw(tone);
+    }
+    harness.log.info("band %d: CW of 3 steps at %.0f Hz and of 1.5 steps at %.0f Hz", band, tones[band][band],
+                     tones[band][1 - band]);
+  }
+  bring_up(harness, false);
+  harness.enable_time_base();
+
+  // Both sections of both bands adapt from 0 Hz
+  for (int band = 0; band < 2; band++) {
+    for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchStep[k], kStep);
+  }
+  for (int band = 0; band < 2; band++) {
+    for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchCtrl[k], 3u | kRhoShift << 8);
+  }
+  uint64_t enabled = harness.current_frame();
+
+  char path[] = "/tmp/olt_two_tone_XXXXXX";
+  int fd = mkstemp(path);
+  FILE* reads = fd >= 0 ? fdopen(fd, "w") : nullptr;
+  if (!reads) {
+    harness.log.error("cannot open a file for the notch readings");
+    return;
+  }
+  read_two_tones(harness, {0, 1}, enabled, tones, reads);
+  std::fclose(reads);
+
+  // Freeze every section and compare with the model
+  for (int band = 0; band < 2; band++) {
+    for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchCtrl[k], 1u | kRhoShift << 8);
+  }
+  harness.run_frames(harness.model_lag + 100);
+  for (int band = 0; band < 2; band++) check_frozen_sections(harness, band);
+
+  run_notch_response(harness, path, "0:0,0:1,1:0,1:1");
   std::remove(path);
 }
 
@@ -553,8 +633,10 @@ void register_frontend_tests(std::vector<TestCase>& tests) {
                    "blanker over one whole integration, zero-power record against the model"});
   tests.push_back({"top_notch", 2500000, test_notch_sections,
                    "both notch sections on both bands, SciPy response check and frozen state against the model"});
-  tests.push_back({"top_jammer_band1", 3500000, test_jammer_band1,
+  tests.push_back({"top_jammer_band1", 5500000, test_jammer_band1,
                    "two CWs, pulses and tracking on band 1, both notch sections adapting, against SciPy and the model"});
+  tests.push_back({"top_notch_two_tone", 4500000, test_notch_two_tone,
+                   "two CWs 6 dB apart on each band, both sections adapting, against SciPy and the model"});
   tests.push_back({"top_strobe_doubled", 2000000, test_strobe_doubled,
                    "doubled strobes on both bands: slips counted, histograms and dumps against the model"});
   tests.push_back({"top_histogram", 2000000, test_histogram, "front-end histogram windows of both bands against the model"});
