@@ -766,18 +766,54 @@ the model, so a pass includes that comparison.
        1 MHz -0.04 dB
    * - ``top_jammer_band1``
      - Two CWs of 3 steps in noise of 1.5 steps on band 1 (+2.3 MHz and
-       -3.1 MHz less 0.2 MHz times the seed modulo 4), pulses at a 5 % duty,
-       the blanker at ``THRESH`` 768 with a hold-off of 4, both sections
-       adapting at once from +1 MHz and -1 MHz, and three memory-code
-       channels at 10.23 Mcps on band 1. Each section's response from SciPy
-       at its own tone against the depth and 1 MHz limits, frozen phases,
-       coefficients and ``BLANK_COUNT`` against the model, every dump and
-       the measurement record bit for bit, at least 90 % of pulse samples
-       blanked, phase lock and code and carrier error within 0.1 chip and
-       0.1 cycle
-     - CI
-     - Pass, seeds 1 and 2 (2.44 million cycles). Seed 3 also passes. Section
-       0 settles 2.1 to 5.8 kHz below its tone (see ``doc/known_issues.rst``)
+       -3.1 MHz less 0.2 MHz times the seed modulo 4, so 5.4 to 6.0 MHz
+       apart), pulses at a 5 % duty, the blanker at ``THRESH`` 768 with a
+       hold-off of 4, both sections adapting at once from 0 Hz, and three
+       memory-code channels at 10.23 Mcps on band 1 (47, 48 and 49 dB-Hz,
+       ``LOCK_COUNT`` 4, ``CN0_WINDOW`` 8) for 9.1 ms from their start.
+       Sixteen readings of both sections from 320,000 samples after the
+       enable go to ``dv/tb/notch_response.py``, which applies the two-tone
+       limits: the median tracked frequencies within 5 kHz of different
+       tones, and at each tone a cascade depth (the sum of both sections'
+       depths from readings taken together) with a median of at least
+       30 dB and none below 20 dB. Frozen phases, coefficients and
+       ``BLANK_COUNT`` against the model, every dump and the measurement
+       record bit for bit, at least 90 % of pulse samples blanked, phase
+       lock and code and carrier error within 0.1 chip and 0.1 cycle at the
+       epoch, and the lock bits of every dump against the detector rules.
+       From the first full C/N0 window on, every dump must hold code lock
+       and every window's C/N0 must be within 3 dB of the generator's.
+     - CI, known issue
+     - Fails, seeds 1 and 2 (4,405,491 and 4,405,482 cycles), run with
+       the loop engine's first-dump rule and the notch cascade in the
+       design. The design matches the model bit for bit, the notch limits
+       are met and code lock is set from the first full window. Seed 1
+       has the sections at -3.2990 and +2.2990 MHz with cascade depth
+       medians of 46.1 and 38.9 dB (minimum 31.4 dB), and seed 2 at
+       -3.4978 and +2.2973 MHz with 39.7 and 37.4 dB (minimum 30.7 dB).
+       The C/N0 check fails on every channel: the windows read 41.8, 39.9
+       and 42.7 dB-Hz with seed 1 and 41.8, 41.5 and 37.7 dB-Hz with seed
+       2. A copy of the test without the CWs, pulses and front-end settings,
+       run on the model bench with seed 1, read 44.1, 46.1 and 47.6 dB-Hz.
+   * - ``top_notch_two_tone``
+     - Two CWs 6 dB apart (3 and 1.5 steps) in noise of 1.5 steps on each
+       band, at the ends of the two-tone limits: on band 0 the stronger at
+       +2.3 MHz and the weaker 6 MHz below, on band 1 the weaker at
+       +2.3 MHz and the stronger 1 MHz below. Both sections of both bands
+       adapt from 0 Hz with ``RHO_SHIFT`` 5 and ``STEP`` 64. Sixteen
+       readings from 320,000 samples after the enable go to
+       ``dv/tb/notch_response.py`` with the two-tone limits, and the frozen
+       phases and coefficients of all four sections must equal the model's.
+     - CI, known issue
+     - Fails, seed 1 (4,022,766 cycles). Band 1 meets the limits (sections
+       at +1.3006 and +2.3017 MHz, depth medians 47.1 and 39.7 dB, minimum
+       30.5 dB). On band 0 section 1 holds +2.2984 MHz, but section 0 is
+       still walking down, from +0.83 MHz to +0.67 MHz over the readings,
+       so the tone at -3.7 MHz is not notched. The design matches the model
+       bit for bit. The model misses the limit in the same way with other
+       noise seeds and at spacings of 5 and 5.5 MHz, and settles by sample
+       160,000 when the 4-bit input is formed by rounding down instead of
+       to the nearest code.
    * - ``top_strobe_doubled``
      - 61 doubled band-0 strobes and 28 band-1 strobes, among them the last
        sample of the first dump and frames where both bands double:
@@ -826,17 +862,18 @@ measurement record in memory follow.
 The lock bits are checked against the lock detector rules of the loop
 engine specification. The phase and frequency counters and the C/N0 window
 count of every channel are replayed from the discriminators in its dump
-records, and the lock bits of every record must equal the replay. The
-measurement entry must hold the lock bits and C/N0 after the last dump at
-least 100 frames (1,200 cycles) before the epoch, or after a later dump
-before the epoch. With ``LOCK_COUNT`` 10 and ``CN0_WINDOW`` 20 (a window of
-16 dumps), phase lock needs 10 dumps in phase, frequency lock 11 dumps
-(the first has no frequency discriminator) and code lock and a C/N0
-estimate 16 dumps. A channel has at most 10 dumps in the 9.975 ms before
-the epoch, the first of them short, so only phase lock is allowed by then,
-and only where all 10 dumps were within ``PLI_THRESH``. A lock bit set
-before its window allows it fails the scenario, as does a channel more
-than 0.1 chip or 0.1 cycle from truth at the epoch.
+records, with the first dump after the start left out, and the lock bits
+of every record must equal the replay. The measurement entry must hold the
+lock bits and C/N0 after the last dump at least 100 frames (1,200 cycles)
+before the epoch, or after a later dump before the epoch. With
+``LOCK_COUNT`` 10 and ``CN0_WINDOW`` 20 (a window of 16 dumps), phase lock
+needs 10 dumps in phase after the first dump, frequency lock 11 and code
+lock and a C/N0 estimate 16. A channel has at most 9 dumps after its first
+in the 9.975 ms before the epoch, so no lock bit and no C/N0 estimate is
+allowed by then. A lock bit set before its window allows it fails the
+scenario, as does a channel more than 0.1 chip or 0.1 cycle from truth at
+the epoch. The windows allow phase lock from ``--ms 12``, frequency lock
+from ``--ms 13`` and code lock from ``--ms 18``.
 
 .. list-table::
    :header-rows: 1
@@ -844,16 +881,15 @@ than 0.1 chip or 0.1 cycle from truth at the epoch.
 
    * - Run
      - Result
-   * - ``make open_sky_scenario SEED=7``
-     - Pass, 4,839,822 cycles (202 s on the design). 240 dump records and
-       the measurement record match the model. Every channel had 10 dumps
-       before the epoch and holds neither frequency nor code lock, and none
-       has a C/N0 estimate. 6 channels hold phase lock. Of the other 18, 11
-       had their short first dump out of phase (4 of them only that one)
-       and 7 a later dump. Code errors are within 0.0028 chip and carrier
-       errors within 0.034 cycle of truth. All 240 updates merged 84 cycles
-       after their dump, and the measurement record was in memory 906
-       cycles after the epoch.
+   * - ``./build/olt_sim --scenario open_sky --sats 24 --ms 10 --seed 7``
+     - Pass, 4,839,822 cycles, run with the loop engine's first-dump rule
+       in the design. 240 dump records and the measurement record match
+       the model. Every channel had 9 dumps after its first before the
+       epoch and holds no lock bit and no C/N0 estimate, as the windows
+       allow. Code errors are within 0.0025 chip and carrier errors within
+       0.018 cycle of truth. All 240 updates merged 84 cycles after their
+       dump, and the measurement record was in memory 906 cycles after the
+       epoch.
 
 The scenario ``acq_cold`` runs cold searches of GPS C/A PRNs with
 hand-off. Its results are not part of this page.
