@@ -108,7 +108,7 @@ sample. For input ``x`` and output ``y`` (Q.6) of sample ``n``:
    kQ = (c wQ + s wI + 2^17) >> 18
    yI = sat(xI + kI, 2047)
    yQ = sat(xQ + kQ, 2047)
-   g  = yQ kI - yI kQ
+   g  = eQ kI - eI kQ                  e: output of section 1
    P  = P - STEP   if g > 0            (adaptation, see below)
    P  = P + STEP   if g < 0            (modulo 2^24)
    wI = 8 yI - ((8 yI) >> R) - 8 xI
@@ -122,11 +122,16 @@ form the coefficient while the filter runs. ``w`` always fits 16 bits
 because ``|x|`` and ``|y|`` are at most 2,047. This is the direct form of
 ``H``: ``y(n) = x(n) - z x(n-1) + rho z y(n-1)``, with ``k = z w``.
 
-``g`` is half the derivative of ``|y|^2`` with respect to ``phi``, with
-``w`` held, so the phase takes one sign-gradient step of ``STEP`` against
-it. The step is taken only when ``ADAPT`` is set and the sample is not
-blanked. A tone at ``f`` draws ``P`` towards it at up to ``STEP`` per
-sample.
+Both sections adapt on the output of the cascade. ``e`` is the output
+``y`` of section 1 for the same sample ``n``, before requantization. For
+section 1 this is its own output, and for section 0 it is its output after
+section 1. While section 1 is disabled it passes its input, so ``e`` is
+section 0's own ``y`` and each section behaves as it would alone. ``g`` is
+half the derivative of ``|e|^2`` with respect to the section's ``phi``,
+with ``w`` of both sections held, so the phase takes one sign-gradient step
+of ``STEP`` against it. The step is taken only when ``ADAPT`` is set and
+the sample is not blanked. A tone at ``f`` draws ``P`` towards it at up to
+``STEP`` per sample.
 
 The coefficient ``Z(P)`` comes from a table of 1,025 entries
 ``T[k] = round(32767 sin(2 pi k / 1024))``, ``k = 0`` to 1,024, rounded to
@@ -158,6 +163,22 @@ on:
 * the response at 1 MHz either side of the tone is within 1 dB of 0 dB for
   every coefficient;
 * the median tracked frequency is within 5 kHz of the tone.
+
+With two CWs, the two sections must settle on different ones. Which section
+takes which tone is not specified. The limits below apply to two CWs at
++2.3 MHz and at 2.3 MHz less a spacing ``d`` of 1 MHz to 6 MHz, in complex
+Gaussian noise of 1.5 steps per component, quantized to the 4-bit input.
+The tones have amplitudes of 3 and 3 input steps (equal power), or 3 and
+1.5 steps in either order (6 dB apart). Both sections are enabled with
+``RHO_SHIFT`` 5, ``STEP`` 64 and ``ADAPT`` set, both ``P`` start at 0, and
+16 coefficients and phases of each section are read 1,000 samples apart from
+sample 320,000 on:
+
+* the median tracked frequencies of the two sections are within 5 kHz of
+  different tones;
+* at each tone, the attenuation of the cascade (the sum of both sections'
+  attenuations in dB, from coefficients read together) has a median of at
+  least 30 dB, and every one is at least 20 dB.
 
 With no CW present, an adapting section walks at random by ``STEP`` per
 sample and stays near the phase it started from for seconds (with
