@@ -98,7 +98,7 @@ module olt_dfe
       .count_o  (status.blank_count)
   );
 
-  // Notch sections
+  // Notch sections, both adapting on the cascade output
   assign notch_valid[0]  = blank_valid;
   assign notch_sample[0] = blank_sample;
   assign notch_blank[0]  = blank;
@@ -115,6 +115,8 @@ module olt_dfe
         .valid_o      (notch_valid[n+1]),
         .sample_o     (notch_sample[n+1]),
         .blank_o      (notch_blank[n+1]),
+        .error_valid_i(notch_valid[NumNotches]),
+        .error_i      (notch_sample[NumNotches]),
         .phase_we_i   (phase_we[n]),
         .phase_wdata_i(phase_wdata),
         .phase_o      (status.phase[n]),

@@ -13,6 +13,8 @@ module olt_dfe_notch
     output logic                                     valid_o,
     output olt_dfe_sample_t                          sample_o,
     output logic                                     blank_o,
+    input  logic                                     error_valid_i,
+    input  olt_dfe_sample_t                          error_i,
     input  logic                                     phase_we_i,
     input  logic               [NotchPhaseWidth-1:0] phase_wdata_i,
     output logic               [NotchPhaseWidth-1:0] phase_o,
@@ -149,6 +151,8 @@ module olt_dfe_notch
   // Filter, gradient and state, one shared multiplier
 
   logic [FilterSteps:1] step_q;
+  logic valid_q;
+  logic signed [SampleWidth-1:0] error_in_phase_q;
   k_t k_q;
   olt_dfe_sample_t x_q;
   olt_dfe_sample_t y_q;
@@ -217,28 +221,28 @@ module olt_dfe_notch
     mul_a = '0;
     mul_b = '0;
     case (1'b1)
-      valid_i: begin
-        mul_a = CoefWidth'(y_d.q);
+      error_valid_i: begin
+        mul_a = CoefWidth'(error_i.q);
         mul_b = CoefWidth'(k_q.i);
       end
       step_q[1]: begin
-        mul_a = CoefWidth'(y_q.i);
+        mul_a = CoefWidth'(error_in_phase_q);
         mul_b = CoefWidth'(k_q.q);
       end
       step_q[2]: begin
-        mul_a = coef_d.c;
+        mul_a = coef_q.c;
         mul_b = w_d.i;
       end
       step_q[3]: begin
-        mul_a = coef_d.s;
+        mul_a = coef_q.s;
         mul_b = w_d.q;
       end
       step_q[4]: begin
-        mul_a = coef_d.c;
+        mul_a = coef_q.c;
         mul_b = w_d.q;
       end
       step_q[5]: begin
-        mul_a = coef_d.s;
+        mul_a = coef_q.s;
         mul_b = w_d.i;
       end
       default: ;
@@ -250,6 +254,8 @@ module olt_dfe_notch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q <= '0;
+      valid_q <= 1'b0;
+      error_in_phase_q <= '0;
       k_q <= '0;
       x_q <= '0;
       y_q <= '0;
@@ -264,7 +270,8 @@ module olt_dfe_notch
       descend_q <= 1'b0;
       ascend_q <= 1'b0;
     end else begin
-      step_q <= {step_q[FilterSteps-1:1], valid_i};
+      step_q <= {step_q[FilterSteps-1:1], error_valid_i};
+      valid_q <= valid_i;
       mul_a_q <= mul_a;
       mul_b_q <= mul_b;
       product_q <= mul_a_q * mul_b_q;
@@ -274,6 +281,9 @@ module olt_dfe_notch
         y_q <= y_d;
         x_q <= sample_i;
         blank_q <= blank_i;
+      end
+      if (error_valid_i) begin
+        error_in_phase_q <= error_i.i;
       end
 
       // Scale the output by the pole radius
@@ -340,15 +350,34 @@ module olt_dfe_notch
     end
   end
 
-  assign valid_o  = step_q[1];
+  assign valid_o  = valid_q;
   assign sample_o = y_q;
   assign blank_o  = blank_q;
   assign phase_o  = phase_q;
   assign coef_o   = coef_q;
   assign busy_o   = inflight_q && cfg_i.enable;
 
+`ifndef SYNTHESIS
+  // Track the sample whose cascade output is still to come
+  logic pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else if (valid_i) begin
+      pending_q <= 1'b1;
+    end else if (error_valid_i) begin
+      pending_q <= 1'b0;
+    end
+  end
+`endif
+
   `OLT_ASSERT_NEVER(PhaseWriteBusy_A, phase_we_i && busy_o, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(StepOverlap_A, valid_i && (step_q != '0), clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(ErrorOverlap_A, error_valid_i && (step_q != '0), clk_i, rst_ni)
+  `OLT_ASSERT(ErrorAfterSample_A, error_valid_i |-> pending_q && !valid_i, clk_i, rst_ni)
+  `OLT_ASSERT(ErrorBeforeNext_A, valid_i |-> !pending_q, clk_i, rst_ni)
+  `OLT_ASSERT(AdaptInFlight_A, step_q[4] |-> inflight_q, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(CoefOverlap_A, start_i && (coef_step_q != '0), clk_i, rst_ni)
   `OLT_ASSERT(SineDiffRange_A,
               coef_step_q[3] |-> (sine_step <= 16'sd255) && (sine_step >= -16'sd255), clk_i, rst_ni)
