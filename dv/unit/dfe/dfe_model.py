@@ -45,28 +45,33 @@ class Notch:
         self.coef = coefficient(0)
         self.w = (0, 0)
 
-    def run(self, x, blanked):
+    def filter(self, x):
+        self.x = x
+        if not self.enable:
+            self.y = x
+            return x
+        c, s = self.coef
+        wr, wi = self.w
+        self.k = ((c * wr - s * wi + (1 << 17)) >> 18, (c * wi + s * wr + (1 << 17)) >> 18)
+        self.y = (sat(x[0] + self.k[0], SAMPLE_MAX), sat(x[1] + self.k[1], SAMPLE_MAX))
+        return self.y
+
+    def update(self, e, blanked):
+        """Adapt on the cascade output e, then form the state and the next coefficient."""
         phase_in = self.phase
         if not self.enable:
-            y = x
             self.w = (0, 0)
         else:
-            c, s = self.coef
-            wr, wi = self.w
-            kr = (c * wr - s * wi + (1 << 17)) >> 18
-            ki = (c * wi + s * wr + (1 << 17)) >> 18
-            y = (sat(x[0] + kr, SAMPLE_MAX), sat(x[1] + ki, SAMPLE_MAX))
             if self.adapt and not blanked:
-                g = y[1] * kr - y[0] * ki
+                g = e[1] * self.k[0] - e[0] * self.k[1]
                 if g > 0:
                     self.phase = (self.phase - self.step) & 0xFFFFFF
                 elif g < 0:
                     self.phase = (self.phase + self.step) & 0xFFFFFF
             r = self.rho_shift
             self.w = tuple(
-                8 * yv - ((8 * yv) >> r) - 8 * xv for yv, xv in zip(y, x))
+                8 * yv - ((8 * yv) >> r) - 8 * xv for yv, xv in zip(self.y, self.x))
         self.coef = coefficient(phase_in)
-        return y
 
 
 class Dfe:
@@ -149,7 +154,9 @@ class Dfe:
             x = [0, 0]
         y = tuple(x)
         for notch in self.notch:
-            y = notch.run(y, blanked)
+            y = notch.filter(y)
+        for notch in self.notch:
+            notch.update(y, blanked)
         out = [0, 0] if blanked else self.requantize(y)
         return tuple(out), done
 
