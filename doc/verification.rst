@@ -122,6 +122,12 @@ Running
      - Measures the correlator SNR loss of an adapting notch section with no
        tone on the model's front end (``dv/scripts/notch_loss.cpp`` and
        ``notch_loss.py``), from the reset phase and from +10 MHz
+   * - ``make notch_two_tone``
+     - Runs the notch cascade's arithmetic in NumPy
+       (``dv/scripts/notch_two_tone.py``) on the two-tone case of the
+       interface specification, 10 seeds from ``SEED`` for each spacing and
+       pair of amplitudes, and applies its limits. It does not run the
+       design or the model.
    * - ``make sim_model``
      - Builds ``build/sim/olt_sim_model``, the harness with the reference
        model behind the pins instead of the design, to check the harness.

@@ -180,11 +180,11 @@ def main():
         smallest = min(float(x.min()) for x in depth)
         ok = (held[0] != held[1] and error <= freq_limit_hz and min(medians) >= median_depth_db
               and smallest >= min_depth_db)
-        if not ok:
-            failures += 1
-            print(f"  FAIL d {d / 1e6:.2f} MHz amplitudes {amps} seed {seed}: sections at "
-                  f"{tracked[0] / 1e6:+.4f} and {tracked[1] / 1e6:+.4f} MHz, depth medians "
-                  f"{medians[0]:.1f} and {medians[1]:.1f} dB, smallest {smallest:.1f} dB")
+        failures += not ok
+        print(f"  d {d / 1e6:.2f} MHz, amplitudes {amps[0]} and {amps[1]}, seed {seed}: sections at "
+              f"{tracked[0] / 1e6:+.4f} and {tracked[1] / 1e6:+.4f} MHz, depth medians "
+              f"{medians[0]:.1f} and {medians[1]:.1f} dB, smallest {smallest:.1f} dB "
+              f"{'ok' if ok else 'FAIL'}")
         entry = summary.setdefault((d, tuple(amps)), [0, 0.0, 99.0, 99.0])
         entry[0] += not ok
         entry[1] = max(entry[1], error)
