@@ -120,10 +120,10 @@ $(NOTCH_LOSS_BIN): dv/scripts/notch_loss.cpp $(MODEL_LIB)
 notch_loss: $(NOTCH_LOSS_BIN)
 	python3 dv/scripts/notch_loss.py --tool $(NOTCH_LOSS_BIN) --seed $(SEED)
 
-# Two-tone settling of the notch cascade in NumPy, outside CI
+# Two-tone settling of the notch cascade in NumPy, outside CI. NOTCH_ARGS passes other cases to the script.
 .PHONY: notch_two_tone
 notch_two_tone:
-	python3 dv/scripts/notch_two_tone.py --seed $(SEED)
+	python3 dv/scripts/notch_two_tone.py --seed $(SEED) $(NOTCH_ARGS)
 
 # Cold C/A searches through the model's front end and acquisition grid, without the design. TRIALS seeds from SEED,
 # with REQ_THRESH, if set, written before the searches.
