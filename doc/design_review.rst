@@ -461,6 +461,47 @@ in the same way before its RTL.
        meets a restart finishes with ``STATUS.RESTART`` set and no hand-off.
      - ``acq_test`` (cases ``dwell_restart`` and ``start_stopped``)
 
+Ring room rule
+--------------
+
+The rule that places a record against a ``RD_IDX`` write was reviewed in the
+same way before its RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 39
+     - Firmware frees the last slot of a full ring, and a record is decided
+       in the cycle after the register has taken the write. The check still
+       compares with the old ``RD_IDX`` and drops the record, and no cycle
+       was stated, so a testbench could not tell this drop from a lost
+       slot.
+     - medium
+     - The specification states that a ``RD_IDX`` write frees room for
+       records decided in its completion cycle (``pready_o`` high) and
+       later. The ring compares with the register of the previous cycle,
+       which is that cycle at the ports, and an assertion checks it.
+     - ``test-dma`` (``room_edge``, decisions from 3 cycles before to 2
+       after the completion), ``make formal`` (``dma_room_rule_a``,
+       ``dma_room_edge_c``), ``room_rule_a``
+   * - 40
+     - A measurement record is decided when ``meas_valid`` rises, which
+       the specification did not tie to any port, so a test could not place
+       a record on a given cycle of a ``RD_IDX`` write.
+     - low
+     - The specification gives the decision cycle of a measurement record
+       (38 cycles after the band-0 strobe of the epoch frame) and the
+       cases that delay it, and says that a dump record's decision cycle
+       depends on traffic.
+     - ``corner_room_rule`` (decisions one cycle before, in and one cycle
+       after the completion of a ``RD_IDX`` write)
+
 Notch cascade with two interferers
 ----------------------------------
 
@@ -477,12 +518,13 @@ worked through on a bit-exact NumPy copy of the cascade arithmetic
      - Severity
      - Fix
      - Test or run
-   * - 39
+   * - 41
      - Two CWs of 3 steps at +2.3 MHz and -3.1 MHz in noise of 1.5 steps,
        both sections adapting on their own outputs from +1 MHz and -1 MHz.
        Section 0 sees both tones and settles 4.3 to 6.8 kHz below its own
-       (seeds 1 to 10), and its median depth falls to 29.3 to 33.3 dB. With its tone
-       6 dB weaker than the other, section 0 leaves its tone altogether.
+       (seeds 1 to 10), and its median depth falls to 29.3 to 33.3 dB.
+       With its tone 6 dB weaker than the other, section 0 leaves its tone
+       altogether.
      - medium
      - Both sections adapt on the output of section 1. Holding section 1
        until section 0 settles leaves the bias, and starting the sections
