@@ -227,6 +227,14 @@ def case_notch(seed):
     case.samples(2000)
     for offset in (0x28, 0x2C, 0x38, 0x3C):
         case.read(offset)
+
+    # Section 1 alone adapts on its own output while section 0 passes its input
+    case.write(0x20, (5 << 8) | 2)
+    case.write(0x30, (5 << 8) | 3)
+    case.write(0x34, 128)
+    case.samples(3000)
+    for offset in (0x28, 0x2C, 0x38, 0x3C):
+        case.read(offset)
     return case
 
 
