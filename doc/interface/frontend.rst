@@ -126,7 +126,8 @@ Both sections adapt on the output of the cascade. ``e`` is the output
 ``y`` of section 1 for the same sample ``n``, before requantization. For
 section 1 this is its own output, and for section 0 it is its output after
 section 1. While section 1 is disabled it passes its input, so ``e`` is
-section 0's own ``y`` and each section behaves as it would alone. ``g`` is
+section 0's own ``y``. A section used with the other disabled therefore
+adapts on its own output. ``g`` is
 half the derivative of ``|e|^2`` with respect to the section's ``phi``,
 with ``w`` of both sections held, so the phase takes one sign-gradient step
 of ``STEP`` against it. The step is taken only when ``ADAPT`` is set and
