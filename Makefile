@@ -43,19 +43,22 @@ all: lint elab test
 
 lint:
 	@set -e; for b in $(BUILDS); do \
-	  top=$${b%%:*}; f=$${b#*:}; \
-	  echo "lint: verilator $$top"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $$f --top-module $$top; \
-	  echo "lint: slang $$top"; \
-	  $(SLANG) -q -f $$f --top $$top; \
+	  top=$${b%%:*}; f=$${b#*:}; params=""; \
+	  case $$f in *:*) params=$${f#*:}; f=$${f%%:*} ;; esac; \
+	  echo "lint: verilator $$top $$params"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $$f --top-module $$top $$(for p in $${params//,/ }; do echo -G$$p; done); \
+	  echo "lint: slang $$top $$params"; \
+	  $(SLANG) -q -f $$f --top $$top $$(for p in $${params//,/ }; do echo -G $$p; done); \
 	done
 
 # The enable latch of a clock gate is the only intended latch
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for b in $(ELAB_TOPS); do \
-	  top=$${b%%:*}; f=$${b#*:}; \
-	  echo "elab: yosys $$top"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log -p "read_slang -DSYNTHESIS -f $$f --top $$top; \
+	  top=$${b%%:*}; f=$${b#*:}; params=""; \
+	  case $$f in *:*) params=$${f#*:}; f=$${f%%:*} ;; esac; \
+	  echo "elab: yosys $$top $$params"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$top$${params:+_$${params//[=,]/_}}.log -p "read_slang -DSYNTHESIS -f $$f --top $$top \
+	    $$(for p in $${params//,/ }; do echo -G $$p; done); \
 	    hierarchy -check -top $$top; proc; \
 	    flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u w:*_gate.en_latched %ci1 %d; \

@@ -1,4 +1,5 @@
-# Shipped builds as top:filelist, linted and elaborated by make lint and make elab
+# Shipped builds as top:filelist, linted and elaborated by make lint and make elab. A third field
+# sets top-level parameters (name=value, comma-separated) for the reduced sizes of the layout.
 
 BUILDS ?= \
   olt_ram_1p:rtl/common.f \
@@ -14,7 +15,10 @@ BUILDS ?= \
   olt_loop:rtl/olt_loop.f \
   olt_acq:rtl/olt_acq.f \
   olt_ctx:rtl/olt_ctx.f \
-  olt_top:rtl/olt.f
+  olt_top:rtl/olt.f \
+  olt_acq:rtl/olt_acq.f:Cells=64 \
+  olt_ctx:rtl/olt_ctx.f:Lanes=1 \
+  olt_top:rtl/olt.f:Lanes=1,Cells=64
 
-# Yosys reads the whole design once; the units are part of it
-ELAB_TOPS ?= olt_top:rtl/olt.f
+# Yosys reads the whole design once at full size and once at the reduced sizes of the layout
+ELAB_TOPS ?= olt_top:rtl/olt.f olt_top:rtl/olt.f:Lanes=1,Cells=64

@@ -2,7 +2,10 @@
 
 module olt_top
   import olt_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes,
+    parameter int unsigned Cells = olt_acq_pkg::NumCells
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -228,7 +231,9 @@ module olt_top
   );
 
   // Channels
-  olt_ctx u_ctx (
+  olt_ctx #(
+      .Lanes(Lanes)
+  ) u_ctx (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .srst_req_i    (srst_req[SrstTrack]),
@@ -237,9 +242,9 @@ module olt_top
       .slot_i        (slot),
       .csr_req_i     (ctx_csr_req),
       .csr_rsp_o     (ctx_csr_rsp),
-      .code_req_o    (lane_code_req),
-      .code_ready_i  (lane_code_ready),
-      .code_rsp_i    (lane_code_rsp),
+      .code_req_o    (lane_code_req[Lanes-1:0]),
+      .code_ready_i  (lane_code_ready[Lanes-1:0]),
+      .code_rsp_i    (lane_code_rsp[Lanes-1:0]),
       .dump_valid_o  (dump_valid),
       .dump_ready_i  (dump_ready),
       .dump_o        (dump),
@@ -259,6 +264,14 @@ module olt_top
       .refused_o     (irq_event[IrqRefused]),
       .epoch_drop_o  (irq_event[IrqEpochDrop])
   );
+
+  // Code ports of the lanes left out of a reduced tracking engine stay idle
+  if (Lanes < NumLanes) begin : g_idle_lanes
+    logic unused_lanes;
+
+    assign lane_code_req[NumLanes-1:Lanes] = '0;
+    assign unused_lanes = ^{lane_code_ready[NumLanes-1:Lanes], lane_code_rsp[NumLanes-1:Lanes]};
+  end
 
   // Loop engine
   olt_loop u_loop (
@@ -324,7 +337,9 @@ module olt_top
   );
 
   // Acquisition engine
-  olt_acq u_acq (
+  olt_acq #(
+      .Cells(Cells)
+  ) u_acq (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .frame_i       (frame),

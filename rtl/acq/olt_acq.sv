@@ -3,7 +3,9 @@
 module olt_acq
   import olt_pkg::*;
   import olt_acq_pkg::*;
-(
+#(
+    parameter int unsigned Cells = NumCells
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -32,6 +34,59 @@ module olt_acq
 );
 
   `include "olt_assert.svh"
+
+  // Sizes that follow from the cell count
+  localparam int unsigned CellWidth = $clog2(Cells);
+  localparam int unsigned PassWidth = HalfChipWidth - CellWidth;
+  localparam int unsigned DrainIndexWidth = CellWidth - $clog2(NumDrains);
+
+  if ((Cells < NumDrains * GroupSize) || ((Cells & (Cells - 1)) != 0)) begin : g_cells_check
+    $error("olt_acq: Cells must be a power of two of at least %0d", NumDrains * GroupSize);
+  end
+
+  // Labels of a coherent period, carried to the drain
+  typedef struct packed {
+    logic [PassWidth-1:0] pass;
+    logic [BinWidth-1:0] bin;
+    logic signed [FreqWidth-1:0] freq;
+    logic first;
+    logic final_period;
+    logic refine;
+    logic [CountWidth-1:0] cap_count;
+    logic [FracWidth-1:0] cap_frac;
+  } tag_t;
+
+  // Replay issue towards the wipe-off stage
+  typedef struct packed {
+    logic valid;
+    logic shift;
+    logic clear;
+    logic last;
+    logic rep;
+    logic [1:0] select;
+    logic [2:0] phase;
+    tag_t tag;
+  } issue_t;
+
+  // Replayed sample on its way to the cells
+  typedef struct packed {
+    logic valid;
+    logic shift;
+    logic clear;
+    logic last;
+    logic rep;
+    logic signed [WipeWidth-1:0] zi;
+    logic signed [WipeWidth-1:0] zq;
+    tag_t tag;
+  } item_t;
+
+  // Drain output towards the peak logic
+  typedef struct packed {
+    logic valid;
+    logic [DrainIndexWidth-1:0] index;
+    logic [NumDrains-1:0][NcohWidth-1:0] value;
+    tag_t tag;
+  } drain_t;
 
   // Soft reset, held until the code port, the hand-off port and the cells are quiet
   logic clear;
@@ -153,7 +208,7 @@ module olt_acq
   );
 
   // Sequencer
-  olt_acq_issue_t issue;
+  issue_t issue;
   logic array_run;
   olt_acq_peak_cmd_e peak_cmd;
   logic multi;
@@ -163,7 +218,10 @@ module olt_acq
   logic [BinWidth-1:0] win_bin;
   logic signed [FreqWidth-1:0] win_freq;
 
-  olt_acq_ctrl u_ctrl (
+  olt_acq_ctrl #(
+      .Cells  (Cells),
+      .issue_t(issue_t)
+  ) u_ctrl (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (clear),
@@ -210,9 +268,12 @@ module olt_acq
   );
 
   // Replay wipe-off
-  olt_acq_item_t item;
+  item_t item;
 
-  olt_acq_replay u_replay (
+  olt_acq_replay #(
+      .issue_t(issue_t),
+      .item_t (item_t)
+  ) u_replay (
       .clk_i    (array_clk),
       .rst_ni   (rst_ni),
       .issue_i  (issue),
@@ -222,9 +283,14 @@ module olt_acq
   );
 
   // Cells
-  olt_acq_drain_t drain;
+  drain_t drain;
 
-  olt_acq_array u_array (
+  olt_acq_array #(
+      .Cells  (Cells),
+      .tag_t  (tag_t),
+      .item_t (item_t),
+      .drain_t(drain_t)
+  ) u_array (
       .clk_i  (array_clk),
       .rst_ni (rst_ni),
       .item_i (item),
@@ -233,7 +299,11 @@ module olt_acq
   );
 
   // Peaks and hand-off
-  olt_peak u_peak (
+  olt_peak #(
+      .Cells  (Cells),
+      .tag_t  (tag_t),
+      .drain_t(drain_t)
+  ) u_peak (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear),

@@ -3,12 +3,17 @@
 module olt_acq_array
   import olt_pkg::*;
   import olt_acq_pkg::*;
-(
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  olt_acq_item_t  item_i,
-    output olt_acq_drain_t drain_o,
-    output logic           idle_o
+#(
+    parameter int unsigned Cells = NumCells,
+    parameter type tag_t = logic,
+    parameter type item_t = logic,
+    parameter type drain_t = logic
+) (
+    input  logic   clk_i,
+    input  logic   rst_ni,
+    input  item_t  item_i,
+    output drain_t drain_o,
+    output logic   idle_o
 );
 
   `include "olt_assert.svh"
@@ -23,11 +28,16 @@ module olt_acq_array
     logic signed [WipeWidth-1:0] zq;
   } bcast_t;
 
-  localparam int unsigned LeavesPerBranch = NumGroups / NumBranches;
+  localparam int unsigned DrainLength = Cells / NumDrains;
+  localparam int unsigned DrainIndexWidth = $clog2(DrainLength);
+  localparam int unsigned NumGroups = Cells / GroupSize;
+  localparam int unsigned Branches = (NumGroups < NumBranches) ? NumGroups : NumBranches;
+  localparam int unsigned LeavesPerBranch = NumGroups / Branches;
+  localparam bit NcohMacro = (Cells * NcohWidth > 4096);
   localparam int unsigned MagLatency = 3;
 
   // Broadcast tree root
-  olt_acq_item_t root_q;
+  item_t  root_q;
   bcast_t root_bcast;
 
   assign root_bcast = '{
@@ -50,10 +60,10 @@ module olt_acq_array
 
   // Broadcast branches and leaves, each leaf driving one group of cells. Every copy is kept,
   // because synthesis would otherwise merge the identical registers into one driver of all cells.
-  bcast_t branch_q[NumBranches];
-  bcast_t leaf_q  [  NumGroups];
+  bcast_t branch_q[ Branches];
+  bcast_t leaf_q  [NumGroups];
 
-  for (genvar b = 0; b < NumBranches; b++) begin : g_branch
+  for (genvar b = 0; b < Branches; b++) begin : g_branch
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -77,7 +87,7 @@ module olt_acq_array
 
   // Local copy for the drain schedule, as late as the leaves
   bcast_t head_q[TreeLatency];
-  olt_acq_tag_t tag_q[TreeLatency];
+  tag_t   tag_q [TreeLatency];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,7 +107,7 @@ module olt_acq_array
   logic drain_start;
   logic hold_busy_q;
   logic [DrainIndexWidth-1:0] drain_count_q;
-  olt_acq_tag_t drain_tag_q;
+  tag_t drain_tag_q;
   logic drain_active;
 
   assign drain_start = head_q[TreeLatency-1].valid && head_q[TreeLatency-1].last;
@@ -120,12 +130,12 @@ module olt_acq_array
   end
 
   // Hold shift tree, with a local copy delayed alike for the chain heads
-  logic ctl_branch_q[NumBranches];
+  logic ctl_branch_q[Branches];
   logic ctl_leaf_q[NumGroups];
   logic [TreeLatency-1:0] ctl_head_q;
   logic head_shift;
 
-  for (genvar b = 0; b < NumBranches; b++) begin : g_ctl_branch
+  for (genvar b = 0; b < Branches; b++) begin : g_ctl_branch
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -157,12 +167,12 @@ module olt_acq_array
 
   assign head_shift = ctl_head_q[TreeLatency-1];
 
-  // Cells, kept as arrays so each step is one loop over the 1,024 phases
-  logic rep_q[NumCells];
-  logic signed [CohWidth-1:0] acc_i_q[NumCells];
-  logic signed [CohWidth-1:0] acc_q_q[NumCells];
-  logic signed [CohWidth-1:0] hold_i_q[NumCells];
-  logic signed [CohWidth-1:0] hold_q_q[NumCells];
+  // Cells, kept as arrays so each step is one loop over the code phases
+  logic rep_q[Cells];
+  logic signed [CohWidth-1:0] acc_i_q[Cells];
+  logic signed [CohWidth-1:0] acc_q_q[Cells];
+  logic signed [CohWidth-1:0] hold_i_q[Cells];
+  logic signed [CohWidth-1:0] hold_q_q[Cells];
 
   function automatic logic signed [CohWidth-1:0] signed_sample(
       input logic negate, input logic signed [WipeWidth-1:0] value);
@@ -171,7 +181,7 @@ module olt_acq_array
 
   // Shift the replica register
   always_ff @(posedge clk_i) begin
-    for (int c = NumCells - 1; c > 0; c--) begin
+    for (int c = Cells - 1; c > 0; c--) begin
       if (leaf_q[c/GroupSize].shift) begin
         rep_q[c] <= rep_q[c-1];
       end
@@ -183,7 +193,7 @@ module olt_acq_array
 
   // Accumulate, hand over at the period end and shift the holding chains
   always_ff @(posedge clk_i) begin
-    for (int c = 0; c < NumCells; c++) begin
+    for (int c = 0; c < Cells; c++) begin
       if (leaf_q[c/GroupSize].clear) begin
         acc_i_q[c] <= '0;
         acc_q_q[c] <= '0;
@@ -199,8 +209,8 @@ module olt_acq_array
         end
       end
       if (ctl_leaf_q[c/GroupSize] && !(leaf_q[c/GroupSize].valid && leaf_q[c/GroupSize].last)) begin
-        hold_i_q[c] <= ((c % DrainLength) == DrainLength - 1) ? '0 : hold_i_q[(c+1)%NumCells];
-        hold_q_q[c] <= ((c % DrainLength) == DrainLength - 1) ? '0 : hold_q_q[(c+1)%NumCells];
+        hold_i_q[c] <= ((c % DrainLength) == DrainLength - 1) ? '0 : hold_i_q[(c+1)%Cells];
+        hold_q_q[c] <= ((c % DrainLength) == DrainLength - 1) ? '0 : hold_q_q[(c+1)%Cells];
       end
     end
   end
@@ -234,7 +244,7 @@ module olt_acq_array
   logic [NumDrains-1:0][MagWidth-1:0] mag;
   logic [NumDrains-1:0][NcohWidth-1:0] ncoh_old;
   logic [NumDrains-1:0][NcohWidth-1:0] ncoh_new;
-  olt_acq_drain_t drain_q;
+  drain_t drain_q;
 
   for (genvar s = 0; s < NumDrains; s++) begin : g_drain
     olt_acq_mag u_mag (
@@ -250,7 +260,7 @@ module olt_acq_array
     olt_ram_1r1w #(
         .Width(NcohWidth),
         .Depth(DrainLength),
-        .Macro(1'b1)
+        .Macro(NcohMacro)
     ) u_ncoh (
         .clk_i  (clk_i),
         .we_i   (drain_q.valid),

@@ -3,7 +3,10 @@
 module olt_acq_ctrl
   import olt_pkg::*;
   import olt_acq_pkg::*;
-(
+#(
+    parameter int unsigned Cells = NumCells,
+    parameter type issue_t = logic
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
@@ -34,10 +37,10 @@ module olt_acq_ctrl
     output logic                     rep_ready_o,
 
     // Replay path and cell array
-    output olt_acq_issue_t issue_o,
-    output logic           array_run_o,
-    input  logic           replay_idle_i,
-    input  logic           array_idle_i,
+    output issue_t issue_o,
+    output logic   array_run_o,
+    input  logic   replay_idle_i,
+    input  logic   array_idle_i,
 
     // Peak logic
     output olt_acq_peak_cmd_e                     peak_cmd_o,
@@ -75,6 +78,8 @@ module olt_acq_ctrl
     CtlRefuse
   } ctl_state_e;
 
+  localparam int unsigned CellWidth = $clog2(Cells);
+  localparam int unsigned PassWidth = HalfChipWidth - CellWidth;
   localparam int unsigned CaptureWidth = 6;
   localparam logic [SnapIndexWidth:0] SnapTotal = (SnapIndexWidth + 1)'(SnapSamples);
 
@@ -95,7 +100,7 @@ module olt_acq_ctrl
   logic signed [FreqWidth-1:0] freq_q;
   logic signed [FreqWidth-1:0] refine_base_q;
   logic [HalfChipWidth:0] modulo_q;
-  logic [DrainIndexWidth+2:0] preload_q;
+  logic [CellWidth:0] preload_q;
   logic [SnapIndexWidth-1:0] sample_q;
   logic [HalfChipWidth:0] period_sample_q;
   logic [NcohCountWidth-1:0] period_q;
@@ -319,7 +324,7 @@ module olt_acq_ctrl
           peak_cmd_q <= PeakRunStart;
           refine_q <= 1'b0;
           pass_q <= '0;
-          last_pass_q <= PassWidth'((two_l - 1'b1) >> 10);
+          last_pass_q <= PassWidth'((two_l - 1'b1) >> CellWidth);
           bin_q <= '0;
           freq_index_q <= '0;
           freq_count_q <= cfg_i.num_bins;
@@ -363,9 +368,9 @@ module olt_acq_ctrl
           end
         end
 
-        // Replica start of the pass, (-1023 - 1024 q) mod 2L
+        // Replica start of the pass, (1 - N (q + 1)) mod 2L for N cells
         CtlPassSetup: begin
-          modulo_q <= {1'b0, pass_q, 10'h3FF};
+          modulo_q <= {1'b0, pass_q, {CellWidth{1'b1}}};
           state_q  <= CtlPassMod;
         end
 
@@ -384,7 +389,7 @@ module olt_acq_ctrl
         CtlPreload: begin
           if (rep_valid_i && !rep_start_o) begin
             preload_q <= preload_q + 1'b1;
-            if (preload_q == (DrainIndexWidth + 3)'(NumCells - 1)) begin
+            if (preload_q == (CellWidth + 1)'(Cells - 1)) begin
               dwell_new_q <= 1'b1;
               state_q <= multi_q ? CtlCapReq : CtlRate;
             end
@@ -441,7 +446,7 @@ module olt_acq_ctrl
           if (peak_ack_i) begin
             refine_q <= 1'b1;
             refine_base_q <= win_freq_i;
-            pass_q <= win_phase_i[HalfChipWidth-1:10];
+            pass_q <= win_phase_i[HalfChipWidth-1:CellWidth];
             bin_q <= win_bin_i;
             freq_index_q <= '0;
             freq_count_q <= multi_q ? NumBinsWidth'(5) : NumBinsWidth'(2);
@@ -497,7 +502,7 @@ module olt_acq_ctrl
   assign cycles_o = cycles_q;
   assign cap_len_o = SnapIndexWidth'(SnapTotal - remain_q);
 
-  assign unused_inputs = ^{cfg_i, win_phase_i[9:0]};
+  assign unused_inputs = ^{cfg_i, win_phase_i[CellWidth-1:0]};
 
   `OLT_ASSERT_NEVER(issue_while_stopped_a,
                     (issue_o.valid || issue_o.shift || issue_o.clear) && !array_run_o, clk_i,

@@ -4,13 +4,10 @@ package olt_acq_pkg;
 
   import olt_pkg::*;
 
-  // Cell array
+  // Cell array, whose size is a parameter of olt_acq with this default
   localparam int unsigned NumCells = 1024;
   localparam int unsigned NumDrains = 4;
-  localparam int unsigned DrainLength = NumCells / NumDrains;
-  localparam int unsigned DrainIndexWidth = 8;
   localparam int unsigned GroupSize = 16;
-  localparam int unsigned NumGroups = NumCells / GroupSize;
   localparam int unsigned NumBranches = 8;
   localparam int unsigned TreeLatency = 2;
 
@@ -33,7 +30,6 @@ package olt_acq_pkg;
   localparam int unsigned MagWidth = 21;
   localparam int unsigned NcohWidth = 25;
   localparam int unsigned HalfChipWidth = 15;
-  localparam int unsigned PassWidth = 5;
   localparam int unsigned BinWidth = 7;
   localparam int unsigned NumBinsWidth = 8;
   localparam int unsigned FreqWidth = 10;
@@ -147,50 +143,6 @@ package olt_acq_pkg;
     logic signed [FreqWidth-1:0] freq;
     logic [NcohWidth-1:0] mag;
   } olt_acq_peak_t;
-
-  // Labels of a coherent period, carried to the drain
-  typedef struct packed {
-    logic [PassWidth-1:0] pass;
-    logic [BinWidth-1:0] bin;
-    logic signed [FreqWidth-1:0] freq;
-    logic first;
-    logic final_period;
-    logic refine;
-    logic [CountWidth-1:0] cap_count;
-    logic [FracWidth-1:0] cap_frac;
-  } olt_acq_tag_t;
-
-  // Replay issue towards the wipe-off stage
-  typedef struct packed {
-    logic valid;
-    logic shift;
-    logic clear;
-    logic last;
-    logic rep;
-    logic [1:0] select;
-    logic [2:0] phase;
-    olt_acq_tag_t tag;
-  } olt_acq_issue_t;
-
-  // Replayed sample on its way to the cells
-  typedef struct packed {
-    logic valid;
-    logic shift;
-    logic clear;
-    logic last;
-    logic rep;
-    logic signed [WipeWidth-1:0] zi;
-    logic signed [WipeWidth-1:0] zq;
-    olt_acq_tag_t tag;
-  } olt_acq_item_t;
-
-  // Drain output towards the peak logic
-  typedef struct packed {
-    logic valid;
-    logic [DrainIndexWidth-1:0] index;
-    logic [NumDrains-1:0][NcohWidth-1:0] value;
-    olt_acq_tag_t tag;
-  } olt_acq_drain_t;
 
   // Sequencer requests to the peak logic
   typedef enum logic [2:0] {

@@ -3,13 +3,16 @@
 module olt_acq_replay
   import olt_pkg::*;
   import olt_acq_pkg::*;
-(
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  olt_acq_issue_t        issue_i,
-    input  logic           [31:0] rd_data_i,
-    output olt_acq_item_t         item_o,
-    output logic                  idle_o
+#(
+    parameter type issue_t = logic,
+    parameter type item_t  = logic
+) (
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  issue_t        issue_i,
+    input  logic   [31:0] rd_data_i,
+    output item_t         item_o,
+    output logic          idle_o
 );
 
   `include "olt_assert.svh"
@@ -34,9 +37,9 @@ module olt_acq_replay
   endfunction
 
   // Stages A, M and R: read request registered, snapshot read, read word registered
-  olt_acq_issue_t a_q;
-  olt_acq_issue_t m_q;
-  olt_acq_issue_t r_q;
+  issue_t a_q;
+  issue_t m_q;
+  issue_t r_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,7 +59,7 @@ module olt_acq_replay
   logic signed [SampleWidth-1:0] b_q;
   logic signed [2:0] b_cos;
   logic signed [2:0] b_sin;
-  olt_acq_item_t item_q;
+  item_t item_q;
 
   assign b_byte = rd_data_i[8*r_q.select+:8];
   assign b_i = b_byte[3:0];

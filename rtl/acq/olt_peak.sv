@@ -3,14 +3,18 @@
 module olt_peak
   import olt_pkg::*;
   import olt_acq_pkg::*;
-(
+#(
+    parameter int unsigned Cells = NumCells,
+    parameter type tag_t = logic,
+    parameter type drain_t = logic
+) (
     input logic         clk_i,
     input logic         rst_ni,
     input logic         clear_i,
     input olt_acq_cfg_t cfg_i,
 
     // Drain from the cells
-    input olt_acq_drain_t drain_i,
+    input drain_t drain_i,
 
     // Sequencer
     input  olt_acq_peak_cmd_e                     cmd_i,
@@ -48,6 +52,8 @@ module olt_peak
   } pk_state_e;
 
   localparam int unsigned MergeEnd = 4 * NumPeaks + 2;
+  localparam int unsigned DrainLength = Cells / NumDrains;
+  localparam int unsigned DrainIndexWidth = $clog2(DrainLength);
 
   logic [HalfChipWidth:0] two_l;
   logic [CountProductWidth-1:0] cell_count;
@@ -65,7 +71,7 @@ module olt_peak
   end
 
   // Candidates of a final drain
-  olt_acq_drain_t drain_q;
+  drain_t drain_q;
   logic [NumDrains-1:0] cand_valid;
   olt_acq_peak_t [NumDrains-1:0] cand;
 
@@ -169,7 +175,7 @@ module olt_peak
   olt_acq_peak_t best_q;
   olt_acq_peak_t track_q;
   logic [2:0] end_delay_q;
-  olt_acq_tag_t tag_delay_q[3];
+  tag_t tag_delay_q[3];
   logic refine_first_q;
   logic refine_end;
 
@@ -214,7 +220,7 @@ module olt_peak
   // Results
   olt_acq_result_t result_q;
   olt_acq_result_t saved_q;
-  olt_acq_tag_t last_tag_q;
+  tag_t last_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

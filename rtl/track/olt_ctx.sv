@@ -3,7 +3,9 @@
 module olt_ctx
   import olt_pkg::*;
   import olt_track_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input  logic clk_i,
     // Assertions use the asynchronous reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
@@ -21,9 +23,9 @@ module olt_ctx
     output olt_csr_rsp_t csr_rsp_o,
 
     // Code SRAM ports
-    output olt_code_req_t [NumLanes-1:0] code_req_o,
-    input  logic          [NumLanes-1:0] code_ready_i,
-    input  olt_code_rsp_t [NumLanes-1:0] code_rsp_i,
+    output olt_code_req_t [Lanes-1:0] code_req_o,
+    input  logic          [Lanes-1:0] code_ready_i,
+    input  olt_code_rsp_t [Lanes-1:0] code_rsp_i,
 
     // Dumps and updates
     output logic        dump_valid_o,
@@ -57,10 +59,15 @@ module olt_ctx
   `include "olt_assert.svh"
 
   localparam int unsigned KillCycles = NumSlots;
-  localparam int unsigned NumBanks = 2;
+  // One shadow bank for a single lane, two otherwise
+  localparam int unsigned NumBanks = (Lanes > 1) ? 2 : 1;
+
+  if ((Lanes == 0) || (Lanes > NumLanes) || ((Lanes & (Lanes - 1)) != 0)) begin : g_lanes_check
+    $error("olt_ctx: Lanes must be a power of two of at most %0d", NumLanes);
+  end
   localparam int unsigned UpdateSpacing = 8;
 
-  typedef logic [NumLanes-1:0][NumSlots-1:0] channel_vec_t;
+  typedef logic [Lanes-1:0][NumSlots-1:0] channel_vec_t;
 
   // Tracking soft reset
   logic [$clog2(KillCycles+1)-1:0] kill_count_q;
@@ -128,47 +135,47 @@ module olt_ctx
   channel_vec_t stopping;
   channel_vec_t starting;
   channel_vec_t active;
-  olt_ch_state_e [NumLanes-1:0][NumSlots-1:0] state;
-  olt_ch_state_e [NumLanes-1:0][NumSlots-1:0] state_visible;
+  olt_ch_state_e [Lanes-1:0][NumSlots-1:0] state;
+  olt_ch_state_e [Lanes-1:0][NumSlots-1:0] state_visible;
 
   // Lane links
-  logic [NumLanes-1:0] take_go;
-  logic [NumLanes-1:0] take_stop;
-  logic [NumLanes-1:0] commit_done;
-  logic [NumLanes-1:0][SlotWidth-1:0] commit_slot;
-  logic [NumLanes-1:0] start_done;
-  logic [NumLanes-1:0] start_late;
-  logic [NumLanes-1:0] start_short;
-  logic [NumLanes-1:0] start_refused;
-  olt_min_int_t [NumLanes-1:0] start_min_int;
+  logic [Lanes-1:0] take_go;
+  logic [Lanes-1:0] take_stop;
+  logic [Lanes-1:0] commit_done;
+  logic [Lanes-1:0][SlotWidth-1:0] commit_slot;
+  logic [Lanes-1:0] start_done;
+  logic [Lanes-1:0] start_late;
+  logic [Lanes-1:0] start_short;
+  logic [Lanes-1:0] start_refused;
+  olt_min_int_t [Lanes-1:0] start_min_int;
   channel_vec_t refused;
   channel_vec_t loaded;
   channel_vec_t arm_early;
-  olt_min_int_t [NumLanes-1:0][NumSlots-1:0] run_min_int;
-  olt_int_len_t [NumLanes-1:0][NumSlots-1:0] arm_int_len;
-  logic [NumLanes-1:0][SlotWidth-1:0] start_slot;
-  olt_stage_t [NumLanes-1:0] stage;
-  logic [NumLanes-1:0] stage_take;
-  logic [NumLanes-1:0] armed_we;
-  logic [NumLanes-1:0][SlotWidth-1:0] armed_slot;
+  olt_min_int_t [Lanes-1:0][NumSlots-1:0] run_min_int;
+  olt_int_len_t [Lanes-1:0][NumSlots-1:0] arm_int_len;
+  logic [Lanes-1:0][SlotWidth-1:0] start_slot;
+  olt_stage_t [Lanes-1:0] stage;
+  logic [Lanes-1:0] stage_take;
+  logic [Lanes-1:0] armed_we;
+  logic [Lanes-1:0][SlotWidth-1:0] armed_slot;
   olt_armed_t armed;
-  logic [NumLanes-1:0] count_we;
-  logic [NumLanes-1:0][SlotWidth-1:0] count_slot;
-  logic [NumLanes-1:0][CountWidth-1:0] count_value;
-  logic [NumLanes-1:0] dump_valid;
-  logic [NumLanes-1:0][SlotWidth-1:0] dump_slot;
-  olt_dump_t [NumLanes-1:0] dump;
-  logic [NumLanes-1:0] meas_we;
+  logic [Lanes-1:0] count_we;
+  logic [Lanes-1:0][SlotWidth-1:0] count_slot;
+  logic [Lanes-1:0][CountWidth-1:0] count_value;
+  logic [Lanes-1:0] dump_valid;
+  logic [Lanes-1:0][SlotWidth-1:0] dump_slot;
+  olt_dump_t [Lanes-1:0] dump;
+  logic [Lanes-1:0] meas_we;
   // Lanes run in lockstep, so the slot and count of lane 0 stand for all
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumLanes-1:0][SlotWidth-1:0] meas_slot;
-  logic [NumLanes-1:0][CountWidth-1:0] meas_count;
-  logic [NumLanes-1:0][SlotWidth-1:0] merge_slot;
+  logic [Lanes-1:0][SlotWidth-1:0] meas_slot;
+  logic [Lanes-1:0][CountWidth-1:0] meas_count;
+  logic [Lanes-1:0][SlotWidth-1:0] merge_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  olt_meas_entry_t [NumLanes-1:0] meas_entry;
-  logic [NumLanes-1:0] merge_valid;
-  logic [NumLanes-1:0] latency_valid;
-  logic [NumLanes-1:0][LatencyWidth-1:0] latency;
+  olt_meas_entry_t [Lanes-1:0] meas_entry;
+  logic [Lanes-1:0] merge_valid;
+  logic [Lanes-1:0] latency_valid;
+  logic [Lanes-1:0][LatencyWidth-1:0] latency;
   logic meas_en;
 
   // Loop updates into the lanes' pending buffers
@@ -190,7 +197,7 @@ module olt_ctx
       };
 
   // Lanes
-  for (genvar l = 0; l < NumLanes; l++) begin : g_lane
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
     olt_lane #(
         .LaneIndex(l)
     ) u_lane (
@@ -276,6 +283,7 @@ module olt_ctx
   olt_desc_words_t [NumBanks-1:0] fetch_row;
 
   olt_shadow #(
+      .Lanes   (Lanes),
       .NumBanks(NumBanks)
   ) u_shadow (
       .clk_i          (clk_i),
@@ -310,15 +318,16 @@ module olt_ctx
 
   // Start and ARM fetches, where a refused start is late, short or both
   logic arm_fetch_done;
-  logic [NumLanes-1:0][CfgSelectWidth-1:0] dump_select;
+  logic [Lanes-1:0][CfgSelectWidth-1:0] dump_select;
 
   assign start_refused = start_late | start_short;
 
-  for (genvar l = 0; l < NumLanes; l++) begin : g_dump_select
+  for (genvar l = 0; l < Lanes; l++) begin : g_dump_select
     assign dump_select[l] = dump[l].cfg_select;
   end
 
   olt_fetch #(
+      .Lanes   (Lanes),
       .NumBanks(NumBanks)
   ) u_fetch (
       .clk_i             (clk_i),
@@ -359,7 +368,9 @@ module olt_ctx
   // Dump queue
   logic dump_overflow;
 
-  olt_dump_queue u_dump_queue (
+  olt_dump_queue #(
+      .Lanes(Lanes)
+  ) u_dump_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .lane_valid_i(dump_valid),
@@ -378,7 +389,9 @@ module olt_ctx
 
   assign epoch_start = frame_i.valid && frame_i.epoch && slot_i == '0 && !kill;
 
-  olt_meas_latch u_meas_latch (
+  olt_meas_latch #(
+      .Lanes(Lanes)
+  ) u_meas_latch (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (kill),
@@ -427,7 +440,9 @@ module olt_ctx
   logic event_go;
   logic event_arm;
 
-  olt_ctx_csr u_csr (
+  olt_ctx_csr #(
+      .Lanes(Lanes)
+  ) u_csr (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .csr_req_i        (csr_req_i),
@@ -474,7 +489,9 @@ module olt_ctx
 
   // Hand-off
 
-  olt_handoff u_handoff (
+  olt_handoff #(
+      .Lanes(Lanes)
+  ) u_handoff (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .kill_i       (kill),
@@ -492,7 +509,9 @@ module olt_ctx
   );
 
   // Channel flags and control events
-  olt_ctx_flags u_flags (
+  olt_ctx_flags #(
+      .Lanes(Lanes)
+  ) u_flags (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .kill_i             (kill),
@@ -542,7 +561,9 @@ module olt_ctx
   // Latency maximum and merge probe
   olt_merge_probe_t merge_probe  /* verilator public_flat_rd */;
 
-  olt_merge_monitor u_merge_monitor (
+  olt_merge_monitor #(
+      .Lanes(Lanes)
+  ) u_merge_monitor (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .kill_i         (kill),
@@ -572,7 +593,7 @@ module olt_ctx
   `OLT_ASSERT_NEVER(two_config_writes_a, arm_fetch_done && fetch_done != '0, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(dump_overflow_a, dump_overflow, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(load_after_kill_a, kill_count_q != '0 && start_done != '0, clk_i, rst_ni)
-  `OLT_ASSERT(lanes_lockstep_a, dump_valid == '0 || dump_slot[0] == dump_slot[NumLanes-1], clk_i,
+  `OLT_ASSERT(lanes_lockstep_a, dump_valid == '0 || dump_slot[0] == dump_slot[Lanes-1], clk_i,
               rst_ni)
   `OLT_ASSERT_KNOWN(dump_valid_known_a, dump_valid_o, clk_i, rst_ni)
 

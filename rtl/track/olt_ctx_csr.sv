@@ -3,7 +3,9 @@
 module olt_ctx_csr
   import olt_pkg::*;
   import olt_track_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -12,23 +14,23 @@ module olt_ctx_csr
     output olt_csr_rsp_t csr_rsp_o,
 
     // Channel flags
-    input logic          [NumLanes-1:0][NumSlots-1:0] go_i,
-    input logic          [NumLanes-1:0][NumSlots-1:0] arm_i,
-    input logic          [NumLanes-1:0][NumSlots-1:0] pool_i,
-    input logic          [NumLanes-1:0][NumSlots-1:0] late_i,
-    input logic          [NumLanes-1:0][NumSlots-1:0] refused_i,
-    input olt_ch_state_e [NumLanes-1:0][NumSlots-1:0] state_i,
-    input logic                                       events_busy_i,
+    input logic          [Lanes-1:0][NumSlots-1:0] go_i,
+    input logic          [Lanes-1:0][NumSlots-1:0] arm_i,
+    input logic          [Lanes-1:0][NumSlots-1:0] pool_i,
+    input logic          [Lanes-1:0][NumSlots-1:0] late_i,
+    input logic          [Lanes-1:0][NumSlots-1:0] refused_i,
+    input olt_ch_state_e [Lanes-1:0][NumSlots-1:0] state_i,
+    input logic                                    events_busy_i,
 
     // Channel that a hand-off holds until its row write
     input logic                    handoff_own_i,
     input logic [ChannelWidth-1:0] handoff_channel_i,
 
     // Flag writes and control events
-    output logic [    NumLanes-1:0][NumSlots-1:0] pool_write_o,
+    output logic [       Lanes-1:0][NumSlots-1:0] pool_write_o,
     output logic                                  pool_write_en_o,
-    output logic [    NumLanes-1:0][NumSlots-1:0] late_clear_o,
-    output logic [    NumLanes-1:0][NumSlots-1:0] refused_clear_o,
+    output logic [       Lanes-1:0][NumSlots-1:0] late_clear_o,
+    output logic [       Lanes-1:0][NumSlots-1:0] refused_clear_o,
     output logic                                  event_valid_o,
     output logic [ChannelWidth-1:0]               event_channel_o,
     output logic                                  event_go_o,
@@ -36,14 +38,14 @@ module olt_ctx_csr
 
     // Short-integration check of an ARM: the running L of a loaded channel, or a load in
     // its last stage now, and the record of an ARM accepted before the load
-    input  logic         [NumLanes-1:0][ NumSlots-1:0] loaded_i,
-    input  olt_min_int_t [NumLanes-1:0][ NumSlots-1:0] run_min_int_i,
-    input  logic         [NumLanes-1:0]                load_done_i,
-    input  logic         [NumLanes-1:0][SlotWidth-1:0] load_slot_i,
-    input  logic         [NumLanes-1:0]                load_refused_i,
-    input  olt_min_int_t [NumLanes-1:0]                load_min_int_i,
-    output logic                                       arm_early_o,
-    output olt_int_len_t                               early_int_len_o,
+    input  logic         [Lanes-1:0][ NumSlots-1:0] loaded_i,
+    input  olt_min_int_t [Lanes-1:0][ NumSlots-1:0] run_min_int_i,
+    input  logic         [Lanes-1:0]                load_done_i,
+    input  logic         [Lanes-1:0][SlotWidth-1:0] load_slot_i,
+    input  logic         [Lanes-1:0]                load_refused_i,
+    input  olt_min_int_t [Lanes-1:0]                load_min_int_i,
+    output logic                                    arm_early_o,
+    output olt_int_len_t                            early_int_len_o,
 
     // Latency maximum
     input  logic [LatencyWidth-1:0] latency_max_i,
@@ -65,8 +67,10 @@ module olt_ctx_csr
 
   `include "olt_assert.svh"
 
+  localparam int unsigned Channels = Lanes * NumSlots;
+
   localparam int unsigned AccessBound = 64;
-  localparam logic [ApbAddrWidth-1:0] DescEnd = DescBase + ApbAddrWidth'(NumChannels) * DescStride;
+  localparam logic [ApbAddrWidth-1:0] DescEnd = DescBase + ApbAddrWidth'(Channels) * DescStride;
 
   typedef enum logic [2:0] {
     CsrIdle,
@@ -138,9 +142,9 @@ module olt_ctx_csr
   logic csr_err_now;
   logic [31:0] csr_rdata_now;
   logic upd_ctrl_bad;
-  logic [NumChannels-1:0] flat_pool;
-  logic [NumChannels-1:0] flat_arm;
-  logic [NumChannels-1:0] flat_go;
+  logic [Channels-1:0] flat_pool;
+  logic [Channels-1:0] flat_arm;
+  logic [Channels-1:0] flat_go;
 
   // Descriptor accesses wait for control events on their way, so ARM and GO checks see
   // them; the channel registers answer at once
@@ -174,7 +178,7 @@ module olt_ctx_csr
   );
 
   always_comb begin
-    logic [NumChannels-1:0] flat;
+    logic [Channels-1:0] flat;
     logic [3*32-1:0] padded;
     csr_done_now = 1'b0;
     csr_arm_fetch = 1'b0;
@@ -213,18 +217,18 @@ module olt_ctx_csr
           unique case (csr_addr[7:0] & 8'hF0)
             OffsetChPool: begin
               padded[32*vector_word+:32] = csr_req_i.wdata;
-              pool_write_o = padded[NumChannels-1:0];
+              pool_write_o = padded[Channels-1:0];
               pool_write_en_o = 1'b1;
             end
             OffsetChLate: begin
               padded = '0;
               padded[32*vector_word+:32] = csr_req_i.wdata;
-              late_clear_o = padded[NumChannels-1:0];
+              late_clear_o = padded[Channels-1:0];
             end
             OffsetChRefused: begin
               padded = '0;
               padded[32*vector_word+:32] = csr_req_i.wdata;
-              refused_clear_o = padded[NumChannels-1:0];
+              refused_clear_o = padded[Channels-1:0];
             end
             default: csr_err_now = 1'b1;
           endcase

@@ -3,34 +3,36 @@
 module olt_ctx_flags
   import olt_pkg::*;
   import olt_track_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic kill_i,
 
     // Lane links
     input logic         [SlotWidth-1:0]                slot_i,
-    input logic         [ NumLanes-1:0]                take_go_i,
-    input logic         [ NumLanes-1:0]                take_stop_i,
-    input logic         [ NumLanes-1:0]                commit_done_i,
-    input logic         [ NumLanes-1:0][SlotWidth-1:0] commit_slot_i,
-    input logic         [ NumLanes-1:0]                start_done_i,
-    input logic         [ NumLanes-1:0]                start_late_i,
-    input logic         [ NumLanes-1:0]                start_short_i,
-    input olt_min_int_t [ NumLanes-1:0]                start_min_int_i,
-    input logic         [ NumLanes-1:0][SlotWidth-1:0] start_slot_i,
-    input logic         [ NumLanes-1:0][ NumSlots-1:0] starting_i,
-    input logic         [ NumLanes-1:0][ NumSlots-1:0] active_i,
+    input logic         [    Lanes-1:0]                take_go_i,
+    input logic         [    Lanes-1:0]                take_stop_i,
+    input logic         [    Lanes-1:0]                commit_done_i,
+    input logic         [    Lanes-1:0][SlotWidth-1:0] commit_slot_i,
+    input logic         [    Lanes-1:0]                start_done_i,
+    input logic         [    Lanes-1:0]                start_late_i,
+    input logic         [    Lanes-1:0]                start_short_i,
+    input olt_min_int_t [    Lanes-1:0]                start_min_int_i,
+    input logic         [    Lanes-1:0][SlotWidth-1:0] start_slot_i,
+    input logic         [    Lanes-1:0][ NumSlots-1:0] starting_i,
+    input logic         [    Lanes-1:0][ NumSlots-1:0] active_i,
 
     // Register writes
     input logic                                  event_valid_i,
     input logic [ChannelWidth-1:0]               event_channel_i,
     input logic                                  event_go_i,
     input logic                                  event_arm_i,
-    input logic [    NumLanes-1:0][NumSlots-1:0] pool_write_i,
+    input logic [       Lanes-1:0][NumSlots-1:0] pool_write_i,
     input logic                                  pool_write_en_i,
-    input logic [    NumLanes-1:0][NumSlots-1:0] late_clear_i,
-    input logic [    NumLanes-1:0][NumSlots-1:0] refused_clear_i,
+    input logic [       Lanes-1:0][NumSlots-1:0] late_clear_i,
+    input logic [       Lanes-1:0][NumSlots-1:0] refused_clear_i,
 
     // ARM accepted before the load, with its INT_LEN, on the event channel
     input logic         arm_early_i,
@@ -42,32 +44,34 @@ module olt_ctx_flags
     input olt_commit_taken_t                    commit_taken_i,
 
     // Flags
-    output logic         [NumLanes-1:0][NumSlots-1:0] go_pend_o,
-    output logic         [NumLanes-1:0][NumSlots-1:0] stop_pend_o,
-    output logic         [NumLanes-1:0][NumSlots-1:0] arm_o,
-    output logic         [NumLanes-1:0][NumSlots-1:0] arm_ready_o,
-    output logic         [NumLanes-1:0][NumSlots-1:0] pool_o,
-    output logic         [NumLanes-1:0][NumSlots-1:0] late_o,
-    output logic         [NumLanes-1:0][NumSlots-1:0] refused_o,
-    output logic         [NumLanes-1:0][NumSlots-1:0] loaded_o,
-    output olt_min_int_t [NumLanes-1:0][NumSlots-1:0] run_min_int_o,
-    output logic         [NumLanes-1:0][NumSlots-1:0] arm_early_o,
-    output olt_int_len_t [NumLanes-1:0][NumSlots-1:0] arm_int_len_o,
-    output logic         [NumLanes-1:0][NumSlots-1:0] go_o,
-    output logic         [NumLanes-1:0][NumSlots-1:0] stopping_o,
-    output logic                                      events_busy_o,
-    output logic                                      late_start_o,
-    output logic                                      refused_irq_o
+    output logic         [Lanes-1:0][NumSlots-1:0] go_pend_o,
+    output logic         [Lanes-1:0][NumSlots-1:0] stop_pend_o,
+    output logic         [Lanes-1:0][NumSlots-1:0] arm_o,
+    output logic         [Lanes-1:0][NumSlots-1:0] arm_ready_o,
+    output logic         [Lanes-1:0][NumSlots-1:0] pool_o,
+    output logic         [Lanes-1:0][NumSlots-1:0] late_o,
+    output logic         [Lanes-1:0][NumSlots-1:0] refused_o,
+    output logic         [Lanes-1:0][NumSlots-1:0] loaded_o,
+    output olt_min_int_t [Lanes-1:0][NumSlots-1:0] run_min_int_o,
+    output logic         [Lanes-1:0][NumSlots-1:0] arm_early_o,
+    output olt_int_len_t [Lanes-1:0][NumSlots-1:0] arm_int_len_o,
+    output logic         [Lanes-1:0][NumSlots-1:0] go_o,
+    output logic         [Lanes-1:0][NumSlots-1:0] stopping_o,
+    output logic                                   events_busy_o,
+    output logic                                   late_start_o,
+    output logic                                   refused_irq_o
 );
 
   `include "olt_assert.svh"
+
+  localparam int unsigned Channels = Lanes * NumSlots;
 
   // A register write completes on PREADY, one cycle after ready, and reaches the
   // read stage CtrlLatency cycles later
   localparam int unsigned CsrEventStages = CtrlLatency + 1;
   localparam int unsigned HandoffEventStages = CtrlLatency;
 
-  typedef logic [NumLanes-1:0][NumSlots-1:0] channel_vec_t;
+  typedef logic [Lanes-1:0][NumSlots-1:0] channel_vec_t;
 
   typedef struct packed {
     logic valid;
@@ -90,8 +94,8 @@ module olt_ctx_flags
   channel_vec_t stopping_q;
   channel_vec_t refused_q;
   channel_vec_t arm_early_q;
-  olt_int_len_t [NumLanes-1:0][NumSlots-1:0] arm_int_len_q;
-  olt_min_int_t [NumLanes-1:0][NumSlots-1:0] run_min_int_q;
+  olt_int_len_t [Lanes-1:0][NumSlots-1:0] arm_int_len_q;
+  olt_min_int_t [Lanes-1:0][NumSlots-1:0] run_min_int_q;
 
   assign go_pend_o = go_pend_q;
   assign stop_pend_o = stop_pend_q;
@@ -155,23 +159,23 @@ module olt_ctx_flags
   assign csr_apply = csr_event_q[CsrEventStages-1];
   assign handoff_apply = handoff_event_q[HandoffEventStages-1];
 
-  logic [NumChannels-1:0] go_next;
-  logic [NumChannels-1:0] stop_next;
-  logic [NumChannels-1:0] arm_next;
-  logic [NumChannels-1:0] commit_wait_next;
-  logic [NumChannels-1:0] flat_commit_wait;
-  logic [NumChannels-1:0] flat_go;
-  logic [NumChannels-1:0] flat_active;
+  logic [Channels-1:0] go_next;
+  logic [Channels-1:0] stop_next;
+  logic [Channels-1:0] arm_next;
+  logic [Channels-1:0] commit_wait_next;
+  logic [Channels-1:0] flat_commit_wait;
+  logic [Channels-1:0] flat_go;
+  logic [Channels-1:0] flat_active;
 
   assign flat_commit_wait = commit_wait_q;
   assign flat_go = go_o;
   assign flat_active = active_i;
-  logic [NumChannels-1:0] pool_next;
-  logic [NumChannels-1:0] late_next;
-  logic [NumChannels-1:0] stopping_next;
-  logic [NumChannels-1:0] refused_next;
-  logic [NumChannels-1:0] arm_early_next;
-  logic [NumChannels-1:0] go_flat;
+  logic [Channels-1:0] pool_next;
+  logic [Channels-1:0] late_next;
+  logic [Channels-1:0] stopping_next;
+  logic [Channels-1:0] refused_next;
+  logic [Channels-1:0] arm_early_next;
+  logic [Channels-1:0] go_flat;
   logic idle_now;
 
   always_comb begin
@@ -193,7 +197,7 @@ module olt_ctx_flags
     stopping_next = stopping_q & flat_active;
 
     // Lane takes in the read stage
-    for (int unsigned l = 0; l < NumLanes; l++) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
       if (take_go_i[l]) begin
         go_next[lane_channel(LaneWidth'(l), slot_i)] = 1'b0;
       end
@@ -245,7 +249,7 @@ module olt_ctx_flags
 
     // Commits wait for the loop engine, refused starts clear ARM, and a load takes the
     // check of an early ARM
-    for (int unsigned l = 0; l < NumLanes; l++) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
       if (commit_done_i[l]) begin
         commit_wait_next[lane_channel(LaneWidth'(l), commit_slot_i[l])] = 1'b1;
       end
@@ -300,7 +304,7 @@ module olt_ctx_flags
         arm_int_len_q[channel_lane(event_channel_i)][channel_slot(event_channel_i)] <=
             arm_early_int_len_i;
       end
-      for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
         if (start_done_i[l] && !start_late_i[l] && !start_short_i[l]) begin
           run_min_int_q[l][start_slot_i[l]] <= start_min_int_i[l];
         end
@@ -325,7 +329,7 @@ module olt_ctx_flags
   end
 
   // Lanes take only the flags that they were shown
-  for (genvar l = 0; l < NumLanes; l++) begin : g_take_check
+  for (genvar l = 0; l < Lanes; l++) begin : g_take_check
     `OLT_ASSERT(take_go_pending_a, !take_go_i[l] || go_pend_q[l][slot_i], clk_i, rst_ni)
     `OLT_ASSERT(take_stop_pending_a, !take_stop_i[l] || stop_pend_q[l][slot_i], clk_i, rst_ni)
     `OLT_ASSERT(take_go_stopped_a, !take_go_i[l] || !stopping_q[l][slot_i], clk_i, rst_ni)

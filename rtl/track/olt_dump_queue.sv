@@ -3,14 +3,16 @@
 module olt_dump_queue
   import olt_pkg::*;
   import olt_track_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Lane dumps, all lanes on one slot in a cycle
-    input logic      [ NumLanes-1:0] lane_valid_i,
+    input logic      [    Lanes-1:0] lane_valid_i,
     input logic      [SlotWidth-1:0] lane_slot_i,
-    input olt_dump_t [ NumLanes-1:0] lane_dump_i,
+    input olt_dump_t [    Lanes-1:0] lane_dump_i,
 
     // Stream to the loop engine
     output logic      dump_valid_o,
@@ -23,21 +25,23 @@ module olt_dump_queue
 
   `include "olt_assert.svh"
 
-  localparam int unsigned OrderDepth = NumChannels;
+  localparam int unsigned Channels = Lanes * NumSlots;
+
+  localparam int unsigned OrderDepth = Channels;
   localparam int unsigned OrderPtrWidth = $clog2(OrderDepth);
   localparam int unsigned DumpWidth = $bits(olt_dump_t);
 
   typedef struct packed {
     logic [SlotWidth-1:0] slot;
-    logic [NumLanes-1:0]  lanes;
+    logic [Lanes-1:0] lanes;
   } order_t;
 
   // Channels with a dump in the queue
-  logic [NumLanes-1:0][NumSlots-1:0] queued_q;
-  logic [NumLanes-1:0] accept;
+  logic [Lanes-1:0][NumSlots-1:0] queued_q;
+  logic [Lanes-1:0] accept;
 
   always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
       accept[l] = lane_valid_i[l] && !queued_q[l][lane_slot_i];
     end
   end
@@ -55,7 +59,7 @@ module olt_dump_queue
 
   always_comb begin
     issue_lane = '0;
-    for (int l = NumLanes - 1; l >= 0; l--) begin
+    for (int l = Lanes - 1; l >= 0; l--) begin
       if (head_q.lanes[l]) begin
         issue_lane = LaneWidth'(l);
       end
@@ -67,11 +71,11 @@ module olt_dump_queue
   assign issue = issue_want && !accept[issue_lane];
 
   // Per-lane dump stores, one port each, lane writes first
-  logic [NumLanes-1:0] store_en;
-  logic [NumLanes-1:0][SlotWidth-1:0] store_addr;
-  olt_dump_t [NumLanes-1:0] store_rdata;
+  logic [Lanes-1:0] store_en;
+  logic [Lanes-1:0][SlotWidth-1:0] store_addr;
+  olt_dump_t [Lanes-1:0] store_rdata;
 
-  for (genvar l = 0; l < NumLanes; l++) begin : g_store
+  for (genvar l = 0; l < Lanes; l++) begin : g_store
     logic read;
 
     assign read = issue && issue_lane == LaneWidth'(l);
@@ -103,10 +107,10 @@ module olt_dump_queue
   logic bypass;
   logic order_push;
   logic order_pop;
-  logic [NumLanes-1:0] head_left;
+  logic [Lanes-1:0] head_left;
 
   assign push = accept != '0;
-  assign head_left = head_q.lanes & ~(NumLanes'(1) << issue_lane);
+  assign head_left = head_q.lanes & ~(Lanes'(1) << issue_lane);
   assign head_free = !head_valid_q || (issue && head_left == '0);
   assign head_load = head_free && (order_count_q != '0 || push);
 
@@ -161,7 +165,7 @@ module olt_dump_queue
         out_valid_q <= 1'b0;
       end
 
-      for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
         if (accept[l]) begin
           queued_q[l][lane_slot_i] <= 1'b1;
         end

@@ -4,8 +4,9 @@ module olt_fetch
   import olt_pkg::*;
   import olt_track_pkg::*;
 #(
+    parameter int unsigned Lanes = NumLanes,
     parameter int unsigned NumBanks = 2,
-    parameter int unsigned LanesPerBank = NumLanes / NumBanks
+    parameter int unsigned LanesPerBank = Lanes / NumBanks
 ) (
     input logic clk_i,
     // Assertions use the asynchronous reset in their disable condition
@@ -16,21 +17,21 @@ module olt_fetch
     input logic [SlotWidth-1:0] slot_i,
 
     // Lane events of the read stage, in slot_i
-    input logic [NumLanes-1:0]                take_go_i,
-    input logic [NumLanes-1:0]                take_stop_i,
-    input logic [NumLanes-1:0]                stage_take_i,
-    input logic [NumLanes-1:0][ NumSlots-1:0] starting_i,
+    input logic [Lanes-1:0]                take_go_i,
+    input logic [Lanes-1:0]                take_stop_i,
+    input logic [Lanes-1:0]                stage_take_i,
+    input logic [Lanes-1:0][ NumSlots-1:0] starting_i,
     // Lane events of later stages
-    input logic [NumLanes-1:0]                start_done_i,
-    input logic [NumLanes-1:0]                start_late_i,
-    input logic [NumLanes-1:0][SlotWidth-1:0] start_slot_i,
-    input logic [NumLanes-1:0]                commit_done_i,
-    input logic [NumLanes-1:0][SlotWidth-1:0] commit_slot_i,
+    input logic [Lanes-1:0]                start_done_i,
+    input logic [Lanes-1:0]                start_late_i,
+    input logic [Lanes-1:0][SlotWidth-1:0] start_slot_i,
+    input logic [Lanes-1:0]                commit_done_i,
+    input logic [Lanes-1:0][SlotWidth-1:0] commit_slot_i,
 
     // Dumps written by the lanes and handed to the loop engine
-    input logic [    NumLanes-1:0]                     dump_valid_i,
+    input logic [       Lanes-1:0]                     dump_valid_i,
     input logic [   SlotWidth-1:0]                     dump_slot_i,
-    input logic [    NumLanes-1:0][CfgSelectWidth-1:0] dump_select_i,
+    input logic [       Lanes-1:0][CfgSelectWidth-1:0] dump_select_i,
     input logic                                        handover_i,
     input logic [ChannelWidth-1:0]                     handover_channel_i,
 
@@ -49,10 +50,10 @@ module olt_fetch
     input olt_desc_words_t                 arm_row_i,
 
     // Staging registers and armed stores of the lanes
-    output olt_stage_t [NumLanes-1:0]                stage_o,
-    output logic       [NumLanes-1:0]                armed_we_o,
-    output logic       [NumLanes-1:0][SlotWidth-1:0] armed_slot_o,
-    output olt_armed_t                               armed_o,
+    output olt_stage_t [Lanes-1:0]                stage_o,
+    output logic       [Lanes-1:0]                armed_we_o,
+    output logic       [Lanes-1:0][SlotWidth-1:0] armed_slot_o,
+    output olt_armed_t                            armed_o,
 
     // Loop configuration into the loop engine
     output olt_cfg_write_t cfg_write_o
@@ -64,8 +65,8 @@ module olt_fetch
   localparam int unsigned HoldCycles = NumStages;
   localparam int unsigned HoldWidth = $clog2(HoldCycles + 1);
 
-  typedef logic [NumLanes-1:0][NumSlots-1:0] channel_vec_t;
-  typedef logic [NumLanes-1:0][NumSlots-1:0][CfgSelectWidth-1:0] select_vec_t;
+  typedef logic [Lanes-1:0][NumSlots-1:0] channel_vec_t;
+  typedef logic [Lanes-1:0][NumSlots-1:0][CfgSelectWidth-1:0] select_vec_t;
 
   // The loop configuration goes to the loop engine, not to the lane
   /* verilator lint_off UNUSEDSIGNAL */
@@ -87,12 +88,12 @@ module olt_fetch
 
   // Fetch requests raised by the take
   channel_vec_t request_q;
-  olt_stage_t [NumLanes-1:0] stage_q;
-  logic [NumLanes-1:0][HoldWidth-1:0] hold_q;
-  logic [NumLanes-1:0] inflight_q;
-  logic [NumLanes-1:0] lane_free;
+  olt_stage_t [Lanes-1:0] stage_q;
+  logic [Lanes-1:0][HoldWidth-1:0] hold_q;
+  logic [Lanes-1:0] inflight_q;
+  logic [Lanes-1:0] lane_free;
 
-  for (genvar l = 0; l < NumLanes; l++) begin : g_free
+  for (genvar l = 0; l < Lanes; l++) begin : g_free
     assign lane_free[l] = !stage_q[l].valid && hold_q[l] == '0 && !inflight_q[l] &&
         request_q[l] != '0;
   end
@@ -163,10 +164,10 @@ module olt_fetch
   end
 
   // Configuration entries in use, per channel
-  logic [NumLanes-1:0][NumSlots-1:0] live_q;
-  logic [NumLanes-1:0][NumSlots-1:0] staged_q;
-  logic [NumLanes-1:0][NumSlots-1:0] armed_q;
-  logic [NumLanes-1:0][NumSlots-1:0] queued_q;
+  logic [Lanes-1:0][NumSlots-1:0] live_q;
+  logic [Lanes-1:0][NumSlots-1:0] staged_q;
+  logic [Lanes-1:0][NumSlots-1:0] armed_q;
+  logic [Lanes-1:0][NumSlots-1:0] queued_q;
   select_vec_t current_sel_q;
   select_vec_t staged_sel_q;
   select_vec_t armed_sel_q;
@@ -226,7 +227,7 @@ module olt_fetch
       cfg_select_q <= row_select;
       cfg_q <= row_desc.update.loop_cfg;
       armed_o <= boundary_fields(row_desc.update, row_select);
-      for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
         armed_slot_o[l] <= row_slot;
       end
     end
@@ -247,7 +248,7 @@ module olt_fetch
       inflight_q <= '0;
       request_q <= '0;
     end else begin
-      for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
         if (hold_q[l] != '0) begin
           hold_q[l] <= hold_q[l] - HoldWidth'(1);
         end
@@ -280,7 +281,7 @@ module olt_fetch
         };
       end
       if (kill_i) begin
-        for (int unsigned l = 0; l < NumLanes; l++) begin
+        for (int unsigned l = 0; l < Lanes; l++) begin
           stage_q[l].valid <= 1'b0;
         end
         hold_q <= '0;
@@ -312,7 +313,7 @@ module olt_fetch
       if (release_q) begin
         queued_q[channel_lane(release_channel_q)][channel_slot(release_channel_q)] <= 1'b0;
       end
-      for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
         if (dump_valid_i[l]) begin
           queued_q[l][dump_slot_i] <= 1'b1;
           queued_sel_q[l][dump_slot_i] <= dump_select_i[l];
@@ -373,7 +374,7 @@ module olt_fetch
       armed_fresh_q  <= '0;
       filled_fresh_q <= '0;
     end else begin
-      for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
         if (take_go_i[l] || take_stop_i[l]) begin
           filled_fresh_q[l][slot_i] <= 1'b0;
         end
@@ -400,10 +401,10 @@ module olt_fetch
     end
   end
 
-  logic [NumLanes-1:0] field_late;
+  logic [Lanes-1:0] field_late;
 
   always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
       field_late[l] = (commit_done_i[l] && !armed_fresh_q[l][commit_slot_i[l]]) ||
           (stage_take_i[l] && starting_i[l][slot_i] && !take_stop_i[l] &&
            !(filled_fresh_q[l][slot_i] && stage_q[l].slot == slot_i));

@@ -3,7 +3,10 @@
 module olt_handoff
   import olt_pkg::*;
   import olt_track_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes,
+    localparam int unsigned Channels = Lanes * NumSlots
+) (
     input logic clk_i,
     // Assertions use the asynchronous reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
@@ -16,7 +19,7 @@ module olt_handoff
     output olt_handoff_rsp_t handoff_rsp_o,
 
     // Channels free for a hand-off
-    input logic [NumChannels-1:0] free_i,
+    input logic [Channels-1:0] free_i,
 
     // Row write on the shadow port, and the start
     output logic                               req_o,
@@ -39,7 +42,7 @@ module olt_handoff
   } handoff_state_e;
 
   handoff_state_e handoff_state_q;
-  logic [NumChannels-1:0] handoff_free_q;
+  logic [Channels-1:0] handoff_free_q;
   logic handoff_found_q;
   logic handoff_found;
   logic [ChannelWidth-1:0] handoff_channel;
@@ -49,7 +52,7 @@ module olt_handoff
   always_comb begin
     handoff_found   = 1'b0;
     handoff_channel = '0;
-    for (int c = NumChannels - 1; c >= 0; c--) begin
+    for (int c = Channels - 1; c >= 0; c--) begin
       if (handoff_free_q[c]) begin
         handoff_found   = 1'b1;
         handoff_channel = ChannelWidth'(c);
@@ -116,6 +119,6 @@ module olt_handoff
       request_held_a,
       handoff_state_q == HandoffIdle || handoff_state_q == HandoffDone || handoff_req_i.valid,
       clk_i, rst_ni)
-  `OLT_ASSERT(free_channel_a, !we_o || channel_o < ChannelWidth'(NumChannels), clk_i, rst_ni)
+  `OLT_ASSERT(free_channel_a, !we_o || channel_o < ChannelWidth'(Channels), clk_i, rst_ni)
 
 endmodule

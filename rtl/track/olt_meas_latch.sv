@@ -3,7 +3,9 @@
 module olt_meas_latch
   import olt_pkg::*;
   import olt_track_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
@@ -15,10 +17,10 @@ module olt_meas_latch
     output logic                  drop_o,
 
     // Lane entries, all lanes on one slot in a cycle
-    input logic            [  NumLanes-1:0] lane_we_i,
+    input logic            [     Lanes-1:0] lane_we_i,
     input logic            [ SlotWidth-1:0] lane_slot_i,
     input logic            [CountWidth-1:0] lane_count_i,
-    input olt_meas_entry_t [  NumLanes-1:0] lane_entry_i,
+    input olt_meas_entry_t [     Lanes-1:0] lane_entry_i,
 
     // Reader
     output logic                               meas_valid_o,
@@ -30,6 +32,8 @@ module olt_meas_latch
 );
 
   `include "olt_assert.svh"
+
+  localparam int unsigned Channels = Lanes * NumSlots;
 
   // Held from the decision until the reader releases it
   logic valid_q;
@@ -46,7 +50,7 @@ module olt_meas_latch
   logic [31:0] sequence_taken_q;
   logic [31:0] dropped_q;
   logic [31:0] dropped_taken_q;
-  logic [NumLanes-1:0][NumSlots-1:0] valid_mask_q;
+  logic [Lanes-1:0][NumSlots-1:0] valid_mask_q;
   logic epoch_q;
   logic drop_q;
 
@@ -88,7 +92,7 @@ module olt_meas_latch
           dropped_taken_q <= dropped_q;
           valid_mask_q <= '0;
         end
-        for (int unsigned l = 0; l < NumLanes; l++) begin
+        for (int unsigned l = 0; l < Lanes; l++) begin
           if (filling_q && lane_we_i[l]) begin
             valid_mask_q[l][lane_slot_i] <= lane_entry_i[l].valid;
           end
@@ -107,7 +111,7 @@ module olt_meas_latch
     meas_hdr_o.seq_number = sequence_taken_q;
     // Keep the held record's header stable while later epochs are dropped
     meas_hdr_o.dropped = dropped_taken_q;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
         meas_hdr_o.valid[l*NumSlots+s] = valid_mask_q[l][s];
       end
@@ -120,14 +124,14 @@ module olt_meas_latch
   logic [LaneWidth-1:0] read_lane;
   logic [LaneWidth-1:0] read_lane_q;
   logic [SlotWidth-1:0] read_slot;
-  olt_meas_entry_t [NumLanes-1:0] store_rdata;
-  logic [NumLanes-1:0] store_we;
+  olt_meas_entry_t [Lanes-1:0] store_rdata;
+  logic [Lanes-1:0] store_we;
 
   assign read_lane = channel_lane(meas_rd_idx_i);
   assign read_slot = channel_slot(meas_rd_idx_i);
 
   // Writes come only while filling and reads only while held, so the port is never shared
-  for (genvar l = 0; l < NumLanes; l++) begin : g_store
+  for (genvar l = 0; l < Lanes; l++) begin : g_store
     assign store_we[l] = filling_q && lane_we_i[l];
 
     olt_ram_1p #(
@@ -159,7 +163,6 @@ module olt_meas_latch
   `OLT_ASSERT(read_while_held_a, !meas_rd_en_i || valid_q, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(port_shared_a, meas_rd_en_i && store_we != '0, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(fill_and_hold_a, filling_q && valid_q, clk_i, rst_ni)
-  `OLT_ASSERT(read_index_a, !meas_rd_en_i || meas_rd_idx_i < ChannelWidth'(NumChannels), clk_i,
-              rst_ni)
+  `OLT_ASSERT(read_index_a, !meas_rd_en_i || meas_rd_idx_i < ChannelWidth'(Channels), clk_i, rst_ni)
 
 endmodule

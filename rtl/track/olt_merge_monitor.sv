@@ -3,7 +3,9 @@
 module olt_merge_monitor
   import olt_pkg::*;
   import olt_track_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic clk_i,
     // Assertions use the asynchronous reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
@@ -12,13 +14,13 @@ module olt_merge_monitor
     input logic kill_i,
 
     // Latencies of the lanes' merges
-    input  logic [    NumLanes-1:0]                   latency_valid_i,
-    input  logic [    NumLanes-1:0][LatencyWidth-1:0] latency_i,
+    input  logic [       Lanes-1:0]                   latency_valid_i,
+    input  logic [       Lanes-1:0][LatencyWidth-1:0] latency_i,
     input  logic                                      latency_read_i,
     output logic [LatencyWidth-1:0]                   latency_max_o,
 
     // Merges, all lanes on one slot in a cycle
-    input  logic             [  NumLanes-1:0] merge_valid_i,
+    input  logic             [     Lanes-1:0] merge_valid_i,
     input  logic             [ SlotWidth-1:0] merge_slot_i,
     input  logic             [CountWidth-1:0] merge_count_i,
     output olt_merge_probe_t                  merge_probe_o
@@ -42,7 +44,7 @@ module olt_merge_monitor
     for (int unsigned h = 0; h < 2; h++) begin
       half_valid[h] = 1'b0;
       half_max[h]   = '0;
-      for (int unsigned l = h * NumLanes / 2; l < (h + 1) * NumLanes / 2; l++) begin
+      for (int unsigned l = h * Lanes / 2; l < (h + 1) * Lanes / 2; l++) begin
         if (latency_valid_i[l] && (!half_valid[h] || latency_i[l] > half_max[h])) begin
           half_max[h] = latency_i[l];
         end
@@ -72,8 +74,8 @@ module olt_merge_monitor
 
   // Merge probe for the testbench, one merge per cycle
   typedef struct packed {
-    logic [NumLanes-1:0]   lanes;
-    logic [SlotWidth-1:0]  slot;
+    logic [Lanes-1:0] lanes;
+    logic [SlotWidth-1:0] slot;
     logic [CountWidth-1:0] count;
   } probe_entry_t;
 
@@ -81,11 +83,11 @@ module olt_merge_monitor
   logic [ProbePtrWidth-1:0] probe_wr_q;
   logic [ProbePtrWidth-1:0] probe_rd_q;
   logic [ProbePtrWidth:0] probe_count_q;
-  logic [NumLanes-1:0] probe_left_q;
+  logic [Lanes-1:0] probe_left_q;
   logic probe_push;
   logic probe_head;
   logic [LaneWidth-1:0] probe_lane;
-  logic [NumLanes-1:0] probe_lanes;
+  logic [Lanes-1:0] probe_lanes;
 
   assign probe_push  = merge_valid_i != '0;
   assign probe_head  = probe_count_q != '0;
@@ -93,16 +95,16 @@ module olt_merge_monitor
 
   always_comb begin
     probe_lane = '0;
-    for (int l = NumLanes - 1; l >= 0; l--) begin
+    for (int l = Lanes - 1; l >= 0; l--) begin
       if (probe_lanes[l]) begin
         probe_lane = LaneWidth'(l);
       end
     end
   end
 
-  logic [NumLanes-1:0] probe_rest;
+  logic [Lanes-1:0] probe_rest;
 
-  assign probe_rest = probe_lanes & ~(NumLanes'(1) << probe_lane);
+  assign probe_rest = probe_lanes & ~(Lanes'(1) << probe_lane);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

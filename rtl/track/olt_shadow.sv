@@ -4,8 +4,9 @@ module olt_shadow
   import olt_pkg::*;
   import olt_track_pkg::*;
 #(
+    parameter int unsigned Lanes = NumLanes,
     parameter int unsigned NumBanks = 2,
-    parameter int unsigned LanesPerBank = NumLanes / NumBanks
+    parameter int unsigned LanesPerBank = Lanes / NumBanks
 ) (
     input logic clk_i,
     // Assertions use the asynchronous reset in their disable condition
@@ -18,9 +19,9 @@ module olt_shadow
     output logic ready_o,
 
     // Start sample written back by the lanes
-    input logic [NumLanes-1:0]                 count_we_i,
-    input logic [NumLanes-1:0][ SlotWidth-1:0] count_slot_i,
-    input logic [NumLanes-1:0][CountWidth-1:0] count_i,
+    input logic [Lanes-1:0]                 count_we_i,
+    input logic [Lanes-1:0][ SlotWidth-1:0] count_slot_i,
+    input logic [Lanes-1:0][CountWidth-1:0] count_i,
 
     // Hand-off row write
     input  logic                            handoff_req_i,
@@ -55,18 +56,19 @@ module olt_shadow
   localparam int unsigned RowWidth = $bits(olt_desc_words_t);
   localparam int unsigned Rows = LanesPerBank * NumSlots;
   localparam int unsigned RowAddrWidth = $clog2(Rows);
-  localparam int unsigned BankLaneWidth = $clog2(LanesPerBank);
+  localparam int unsigned BankSelect = $clog2(LanesPerBank);
+  localparam int unsigned BankLaneWidth = (LanesPerBank > 1) ? BankSelect : 1;
 
+  // The lane bit above the lane's index in its bank selects the bank
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic bank_of(logic [LaneWidth-1:0] lane);
-    return lane[LaneWidth-1];
+    return (NumBanks > 1) ? lane[BankSelect] : 1'b0;
   endfunction
 
-  // The top lane bit selects the bank
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RowAddrWidth-1:0] row_of(logic [LaneWidth-1:0] lane,
                                                      logic [SlotWidth-1:0] slot);
     logic [BankLaneWidth-1:0] index;
-    index = lane[BankLaneWidth-1:0];
+    index = (LanesPerBank > 1) ? lane[BankLaneWidth-1:0] : '0;
     return RowAddrWidth'({index, 3'b000}) + RowAddrWidth'({index, 2'b00}) + RowAddrWidth'(slot);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -89,16 +91,16 @@ module olt_shadow
 
   // Start count write-backs waiting for the port. A load that completes reports S even when
   // the tracking soft reset follows it, so a write-back is taken and written during the reset.
-  logic [NumLanes-1:0] wb_valid_q;
-  logic [NumLanes-1:0][SlotWidth-1:0] wb_slot_q;
-  logic [NumLanes-1:0][CountWidth-1:0] wb_count_q;
-  logic [NumLanes-1:0] wb_start;
+  logic [Lanes-1:0] wb_valid_q;
+  logic [Lanes-1:0][SlotWidth-1:0] wb_slot_q;
+  logic [Lanes-1:0][CountWidth-1:0] wb_count_q;
+  logic [Lanes-1:0] wb_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= '0;
     end else begin
-      for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
         if (count_we_i[l]) begin
           wb_valid_q[l] <= 1'b1;
         end else if (wb_start[l]) begin
@@ -109,7 +111,7 @@ module olt_shadow
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
       if (count_we_i[l]) begin
         wb_slot_q[l]  <= count_slot_i[l];
         wb_count_q[l] <= count_i[l];
@@ -169,6 +171,10 @@ module olt_shadow
   end
 
   // One configuration write a cycle: the ARM fetch first, then the banks in turn
+  function automatic logic other_bank(logic bank);
+    return (NumBanks > 1) ? !bank : bank;
+  endfunction
+
   logic csr_cfg;
 
   assign csr_cfg = csr_fetch_i && csr_win != '0;
@@ -178,8 +184,8 @@ module olt_shadow
     if (!csr_cfg) begin
       if (fetch_free[cfg_turn_q]) begin
         fetch_win[cfg_turn_q] = 1'b1;
-      end else if (fetch_free[!cfg_turn_q]) begin
-        fetch_win[!cfg_turn_q] = 1'b1;
+      end else if (fetch_free[other_bank(cfg_turn_q)]) begin
+        fetch_win[other_bank(cfg_turn_q)] = 1'b1;
       end
     end
   end
@@ -205,7 +211,11 @@ module olt_shadow
     logic [LaneWidth-1:0] wb_lane;
     olt_desc_words_t merged;
 
-    assign wb_lane = LaneWidth'({1'(b), bank_wb_lane[b]});
+    if (LanesPerBank > 1) begin : g_wb_lane
+      assign wb_lane = LaneWidth'({1'(b), bank_wb_lane[b]});
+    end else begin : g_wb_lane_single
+      assign wb_lane = LaneWidth'(b);
+    end
 
     // Merge the write into the row read in the cycle before
     always_comb begin

@@ -16,6 +16,13 @@ export VERILOG_FILES = $(addprefix $(OLT_ROOT)/,$(filter-out +incdir+%,$(OLT_SOU
                        $(OLT_ROOT)/rtl/common/olt_ram_1r1w_macro.sv
 export VERILOG_INCLUDE_DIRS = $(OLT_ROOT)/rtl/common
 export VERILOG_DEFINES = -D OLT_ASAP7_MACROS -D OLT_ASAP7_CELLS
+
+# Units past 40,000 cells are laid out at a reduced size of the same RTL, set through their
+# top-level parameters. olt_acq keeps 64 of its 1,024 cells, so its four drains, broadcast
+# groups and sums remain, and olt_ctx keeps one lane of eight.
+OLT_TOP_PARAMS_olt_acq = Cells 64
+OLT_TOP_PARAMS_olt_ctx = Lanes 1
+export VERILOG_TOP_PARAMS = $(OLT_TOP_PARAMS_$(OLT_UNIT))
 export SDC_FILE = $(OLT_ROOT)/syn/pnr/constraint.sdc
 
 # The notch sine tables of olt_dfe are constant and read-only. Yosys infers them as four
