@@ -18,6 +18,23 @@ $(ACQ_BENCH): rtl/olt_acq.f $(ACQ_RTL) $(ACQ_TB)
 acq_test: $(ACQ_BENCH)
 	python3 dv/unit/acq/acq_run.py test --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/test
 
+# The single-capture tests on the 64-cell array of the layout, outside CI. The search takes 16 times
+# as many passes, so the cycle limits grow alike and the 4 ms search time does not apply.
+ACQ_SMALL_BUILD := $(BUILD)/acq_cells64
+ACQ_SMALL_BENCH := $(ACQ_SMALL_BUILD)/obj/Vtb_acq
+ACQ_SMALL_TESTS ?= refused code_511 boc far_bins frame_12 start_stopped
+
+$(ACQ_SMALL_BENCH): rtl/olt_acq.f $(ACQ_RTL) $(ACQ_TB)
+	@mkdir -p $(ACQ_SMALL_BUILD)
+	$(VERILATOR) --cc --exe --build -j 2 -O2 --assert -Wno-fatal -Wno-lint \
+	  -CFLAGS "-O2 -std=c++17" -Mdir $(ACQ_SMALL_BUILD)/obj -f rtl/olt_acq.f -GCells=64 \
+	  $(ACQ_TB) --top-module tb_acq -o Vtb_acq
+
+.PHONY: acq_test_cells64
+acq_test_cells64: $(ACQ_SMALL_BENCH)
+	python3 dv/unit/acq/acq_run.py test --cells 64 --only "$(ACQ_SMALL_TESTS)" --bench $(ACQ_SMALL_BENCH) \
+	  --workdir $(ACQ_SMALL_BUILD)/test
+
 acq_speed: $(ACQ_BENCH)
 	python3 dv/unit/acq/acq_run.py speed --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/speed
 

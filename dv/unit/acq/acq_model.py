@@ -245,18 +245,20 @@ def list_update(lst, cand, two_l, excl):
     return kept[:4]
 
 
-def peak_lists(grid, two_l, num_bins, excl):
+def peak_lists(grid, two_l, num_bins, excl, cells=1024):
     """Peak list of the specification, streams then merge."""
-    passes = (two_l + 1023) // 1024
+    passes = (two_l + cells - 1) // cells
+    stream_len = cells // 4
     lists = [[], [], [], []]
     for q in range(passes):
         for b in range(num_bins):
-            for c in range(1024):
-                p = 1024 * q + c
+            for c in range(cells):
+                p = cells * q + c
                 if p >= two_l:
                     continue
                 cand = dict(phase=p, bin=b, freq=2 * b - (num_bins - 1), mag=int(grid[b][p]))
-                lists[c >> 8] = list_update(lists[c >> 8], cand, two_l, excl)
+                s = c // stream_len
+                lists[s] = list_update(lists[s], cand, two_l, excl)
     merged = []
     for s in range(4):
         for e in lists[s]:

@@ -16,6 +16,9 @@ SEARCH_CYCLE_LIMIT = 1_920_000
 CA_RATE = 1.023e6
 SNAP_STEP_HZ = 500.0
 
+# Code-phase cells of the bench's array, one search pass each
+CELLS = 1024
+
 
 def rate_word(value):
     return int(round(value * model.TWO32)) & 0xFFFFFFFF
@@ -82,6 +85,7 @@ def run_bench(binary, search, samples, script_lines, max_cycles, codemem=None, f
     script = os.path.join(search.workdir, f"{search.name}.script")
     with open(script, "w") as handle:
         handle.write("\n".join(script_lines) + "\n")
+    max_cycles *= 1024 // CELLS
     cmd = [binary, "--samples", samples, "--script", script, "--max-cycles", str(max_cycles),
            "--frame-cycles", str(frame_cycles)]
     if codemem:
@@ -149,7 +153,7 @@ def expected_search(search, capture, captures, positions=None):
     multi = search.ncoh > per_capture
     ncap = -(-search.ncoh // per_capture) if multi else 1
     cap_len = per_capture * period_len
-    passes = (search.two_l + 1023) // 1024
+    passes = (search.two_l + CELLS - 1) // CELLS
     cache = {}
 
     def snap(index):
@@ -174,17 +178,17 @@ def expected_search(search, capture, captures, positions=None):
             total = model.dwell(snaps, u, dict(bin_centre=search.bin_centre,
                                                bin_step=search.bin_step), rep, period_len,
                                 search.ncoh)
-            lo = 1024 * q
-            grid[b][lo:lo + 1024] = total[lo:lo + 1024]
+            lo = CELLS * q
+            grid[b][lo:lo + CELLS] = total[lo:lo + CELLS]
     if not multi:
         used = 1
-    peaks = model.peak_lists(grid, search.two_l, search.num_bins, search.excl)
+    peaks = model.peak_lists(grid, search.two_l, search.num_bins, search.excl, CELLS)
     floor = model.noise_floor(grid, search.two_l, search.num_bins)
 
     # Refinement of peak 0
     best = dict(peaks[0])
     cap_index = 0
-    q = best["phase"] >> 10
+    q = best["phase"] // CELLS
     offsets = [-2, -1, 0, 1, 2] if multi else [-1, 1]
     first = True
     for off in offsets:
@@ -199,8 +203,8 @@ def expected_search(search, capture, captures, positions=None):
         total = model.dwell(snaps, u, dict(bin_centre=search.bin_centre,
                                            bin_step=search.bin_step), rep, period_len,
                             search.ncoh)
-        lo = 1024 * q
-        hi = min(lo + 1024, search.two_l)
+        lo = CELLS * q
+        hi = min(lo + CELLS, search.two_l)
         seg = total[lo:hi]
         p = lo + int(np.argmax(seg))
         mag = int(seg.max())
@@ -709,7 +713,10 @@ def main():
     parser.add_argument("--trials", type=int, default=20)
     parser.add_argument("--first", type=int, default=0)
     parser.add_argument("--only", default="")
+    parser.add_argument("--cells", type=int, default=1024)
     args = parser.parse_args()
+    global CELLS
+    CELLS = args.cells
     os.makedirs(args.workdir, exist_ok=True)
     if not os.access(args.bench, os.X_OK):
         print(f"FAIL: bench {args.bench} is missing")
@@ -722,7 +729,7 @@ def main():
                      start_stopped=test_start_stopped, busy_writes=test_busy_writes)
         failures = 0
         for name, func in tests.items():
-            if args.only and name != args.only:
+            if args.only and name not in args.only.split():
                 continue
             print(f"== {name}", flush=True)
             failures += func(args.bench, args.workdir)

@@ -3,7 +3,9 @@
 module tb_acq
   import olt_pkg::*;
   import olt_acq_pkg::*;
-(
+#(
+    parameter int unsigned Cells = NumCells
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -105,7 +107,9 @@ module tb_acq
   assign handoff_rsp.ok = ho_ok_i;
   assign handoff_rsp.channel = ho_channel_i;
 
-  olt_acq u_acq (
+  olt_acq #(
+      .Cells(Cells)
+  ) u_acq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .frame_i       (frame),
