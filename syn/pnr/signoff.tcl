@@ -15,13 +15,19 @@ proc note {out text} {
   puts "pnr: $text"
 }
 
+proc is_number {value} {
+  return [string is double -strict $value]
+}
+
 # Count the violations of the router's last iteration
 set drc_file [file join $::env(REPORTS_DIR) 5_route_drc.rpt]
 if {![file exists $drc_file]} {
   note $out "drc report missing: $drc_file"
   set pass 0
 } else {
-  set drc_text [read [open $drc_file r]]
+  set drc_handle [open $drc_file r]
+  set drc_text [read $drc_handle]
+  close $drc_handle
   set drc_count [regexp -all -line {^\s*violation type:} $drc_text]
   note $out "drc violations $drc_count"
   if {$drc_count != 0} {
@@ -52,11 +58,84 @@ if {$unrouted != 0 || $routed == 0} {
   set pass 0
 }
 
-# Report the worst setup and hold slack of each corner
+# Count the clock pins of every register and macro
+set sink_count [llength [all_registers -clock_pins]]
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    foreach pin [get_pins -quiet [$inst getName]/*] {
+      if {[get_property $pin is_register_clock]} {
+        incr sink_count
+      }
+    }
+  }
+}
+
+# Read the propagated clock arrival at every register and macro clock pin of one corner. The
+# capture clock path of each hold check ends at such a pin, so every sink with a timed input
+# is seen.
+proc sink_arrivals {corner} {
+  set arrivals [dict create]
+  set ends [find_timing_paths -path_delay min -corner $corner -group_path_count 1000000 \
+    -endpoint_path_count 1]
+  foreach end $ends {
+    set clock_path [$end target_clk_path]
+    if {$clock_path eq "NULL"} {
+      continue
+    }
+    set pin [get_full_name [$clock_path pin]]
+    if {![dict exists $arrivals $pin]} {
+      dict set arrivals $pin [sta::time_sta_ui [$clock_path arrival]]
+    }
+  }
+  return $arrivals
+}
+
+set clk_io [get_clocks -quiet clk_io]
+if {[llength $clk_io] == 0} {
+  note $out "virtual clock clk_io missing from the constraints"
+  set pass 0
+}
+
 foreach name $::env(CORNERS) {
+  # Measure the insertion delay of the routed tree at this corner
+  set count 0
+  set total 0.0
+  set low ""
+  set high ""
+  dict for {pin arrival} [sink_arrivals $name] {
+    if {![is_number $arrival]} {
+      note $out "$name unparsable clock arrival '$arrival' at $pin"
+      set pass 0
+      continue
+    }
+    incr count
+    set total [expr {$total + $arrival}]
+    if {$low eq "" || $arrival < $low} {
+      set low $arrival
+    }
+    if {$high eq "" || $arrival > $high} {
+      set high $arrival
+    }
+  }
+  if {$count == 0} {
+    note $out "$name insertion delay not measured"
+    set pass 0
+    continue
+  }
+  set mean [expr {$total / $count}]
+  note $out [format "%s insertion delay mean %.2f ps min %.2f ps max %.2f ps sinks %d of %d" \
+    $name $mean $low $high $count $sink_count]
+  report_clock_latency -clocks clk -scenes $name \
+    > [file join $::env(REPORTS_DIR) signoff_${name}_latency.rpt]
+
+  # Time the ports of this corner against its own insertion delay
+  if {[llength $clk_io] == 0} {
+    continue
+  }
+  set_clock_latency -source [format "%.2f" $mean] $clk_io
+  note $out [format "%s clk_io source latency %.2f ps" $name $mean]
+
   foreach {delay check} {max setup min hold} {
-    set ends [find_timing_paths -path_delay $delay -corner $name -group_path_count 1000000 \
-      -slack_max 0]
     set worst [find_timing_paths -path_delay $delay -corner $name -group_path_count 1 \
       -sort_by_slack]
     if {[llength $worst] == 0} {
@@ -65,9 +144,21 @@ foreach name $::env(CORNERS) {
       continue
     }
     set slack [get_property [lindex $worst 0] slack]
+    if {![is_number $slack]} {
+      note $out "$name $check unparsable slack '$slack'"
+      set pass 0
+      continue
+    }
+    set failing 0
+    foreach path [find_timing_paths -path_delay $delay -corner $name \
+                    -group_path_count 1000000 -slack_max 0] {
+      if {[get_property $path slack] < 0} {
+        incr failing
+      }
+    }
     note $out [format "%s %s worst slack %.2f ps violating endpoints %d" $name $check $slack \
-      [llength $ends]]
-    if {[llength $ends] != 0 || $slack < 0} {
+      $failing]
+    if {$failing != 0 || $slack < 0} {
       set pass 0
     }
     report_checks -path_delay $delay -corner $name -group_path_count 1 -sort_by_slack \
