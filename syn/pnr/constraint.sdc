@@ -16,6 +16,12 @@ array set io_latency {
   default,WC 300
   default,BC 150
 }
+
+# Mean insertion delay of the routed tree of each unit under make pnr (signoff.txt)
+array set io_latency {
+  olt_regs,WC 81
+  olt_regs,BC 43
+}
 set io_corner BC
 if {[info exists ::env(OLT_IO_CORNER)]} {
   set io_corner $::env(OLT_IO_CORNER)
