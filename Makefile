@@ -45,10 +45,11 @@ lint:
 	@set -e; for b in $(BUILDS); do \
 	  top=$${b%%:*}; f=$${b#*:}; params=""; \
 	  case $$f in *:*) params=$${f#*:}; f=$${f%%:*} ;; esac; \
+	  vopts=""; sopts=""; for p in $${params//,/ }; do vopts="$$vopts -G$$p"; sopts="$$sopts -G $$p"; done; \
 	  echo "lint: verilator $$top $$params"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $$f --top-module $$top $$(for p in $${params//,/ }; do echo -G$$p; done); \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $$f --top-module $$top $$vopts; \
 	  echo "lint: slang $$top $$params"; \
-	  $(SLANG) -q -f $$f --top $$top $$(for p in $${params//,/ }; do echo -G $$p; done); \
+	  $(SLANG) -q -f $$f --top $$top $$sopts; \
 	done
 
 # The enable latch of a clock gate is the only intended latch
@@ -56,9 +57,9 @@ elab:
 	@set -e; mkdir -p $(BUILD)/elab; for b in $(ELAB_TOPS); do \
 	  top=$${b%%:*}; f=$${b#*:}; params=""; \
 	  case $$f in *:*) params=$${f#*:}; f=$${f%%:*} ;; esac; \
+	  sopts=""; for p in $${params//,/ }; do sopts="$$sopts -G $$p"; done; \
 	  echo "elab: yosys $$top $$params"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$top$${params:+_$${params//[=,]/_}}.log -p "read_slang -DSYNTHESIS -f $$f --top $$top \
-	    $$(for p in $${params//,/ }; do echo -G $$p; done); \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$top$${params:+_$${params//[=,]/_}}.log -p "read_slang -DSYNTHESIS -f $$f --top $$top$$sopts; \
 	    hierarchy -check -top $$top; proc; \
 	    flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u w:*_gate.en_latched %ci1 %d; \
