@@ -171,23 +171,23 @@ module olt_shadow
   end
 
   // One configuration write a cycle: the ARM fetch first, then the banks in turn
-  function automatic logic other_bank(logic bank);
-    return (NumBanks > 1) ? !bank : bank;
-  endfunction
-
   logic csr_cfg;
 
   assign csr_cfg = csr_fetch_i && csr_win != '0;
 
-  always_comb begin
-    fetch_win = '0;
-    if (!csr_cfg) begin
-      if (fetch_free[cfg_turn_q]) begin
-        fetch_win[cfg_turn_q] = 1'b1;
-      end else if (fetch_free[other_bank(cfg_turn_q)]) begin
-        fetch_win[other_bank(cfg_turn_q)] = 1'b1;
+  if (NumBanks > 1) begin : g_turn
+    always_comb begin
+      fetch_win = '0;
+      if (!csr_cfg) begin
+        if (fetch_free[cfg_turn_q]) begin
+          fetch_win[cfg_turn_q] = 1'b1;
+        end else if (fetch_free[!cfg_turn_q]) begin
+          fetch_win[!cfg_turn_q] = 1'b1;
+        end
       end
     end
+  end else begin : g_single
+    assign fetch_win = csr_cfg ? '0 : fetch_free;
   end
 
   assign csr_grant_o   = csr_win != '0;
