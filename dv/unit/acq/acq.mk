@@ -22,7 +22,7 @@ acq_test: $(ACQ_BENCH)
 # as many passes, so the cycle limits grow alike and the 4 ms search time does not apply.
 ACQ_SMALL_BUILD := $(BUILD)/acq_cells64
 ACQ_SMALL_BENCH := $(ACQ_SMALL_BUILD)/obj/Vtb_acq
-ACQ_SMALL_TESTS ?= refused code_511 boc far_bins frame_12 start_stopped
+ACQ_SMALL_TESTS ?= refused code_511 soft_reset boc far_bins frame_12 start_stopped busy_writes
 
 $(ACQ_SMALL_BENCH): rtl/olt_acq.f $(ACQ_RTL) $(ACQ_TB)
 	@mkdir -p $(ACQ_SMALL_BUILD)
