@@ -365,6 +365,7 @@ typedef struct {
 #define OLT_DUMP_INT_LEN_MASK 0x1F00000ull
 #define OLT_DUMP_CARR_MODE (1ull << 25)
 #define OLT_DUMP_CODE_MODE (1ull << 26)
+#define OLT_DUMP_FIRST (1ull << 27)
 #define OLT_DUMP_CN0_SHIFT 32u
 #define OLT_DUMP_CN0_MASK 0xFFFF00000000ull
 
