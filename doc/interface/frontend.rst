@@ -171,8 +171,9 @@ takes which tone is not specified. The limits below apply to two CWs at
 Gaussian noise of 1.5 steps per component, quantized to the 4-bit input.
 The tones have amplitudes of 3 and 3 input steps (equal power), or 3 and
 1.5 steps in either order (6 dB apart). Both sections are enabled with
-``RHO_SHIFT`` 5, ``STEP`` 64 and ``ADAPT`` set, both ``P`` start at 0, and
-16 coefficients and phases of each section are read 1,000 samples apart from
+``RHO_SHIFT`` 5, ``STEP`` 64 and ``ADAPT`` set, section 0 starts at ``P`` =
+0x066666 (+1 MHz) and section 1 at ``P`` = 0xF9999A (-1 MHz), and 16
+coefficients and phases of each section are read 1,000 samples apart from
 sample 320,000 on:
 
 * the median tracked frequencies of the two sections are within 5 kHz of
@@ -180,6 +181,10 @@ sample 320,000 on:
 * at each tone, the attenuation of the cascade (the sum of both sections'
   attenuations in dB, from coefficients read together) has a median of at
   least 30 dB, and every one is at least 20 dB.
+
+Start the sections apart. From the same phase both move towards the nearer
+or stronger tone, and the one that loses that race can take more than
+500,000 samples to reach a weaker tone several megahertz away.
 
 With no CW present, an adapting section walks at random by ``STEP`` per
 sample and stays near the phase it started from for seconds (with

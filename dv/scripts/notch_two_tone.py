@@ -31,17 +31,24 @@ def signed_hz(phase):
     return np.where(phase >= 1 << 23, phase - (1 << 24), phase) * HZ_PER_UNIT
 
 
-def raw_samples(seed, tones, sigma, count):
-    """Tones and complex noise, floored and clipped to the 4-bit input."""
+def quantize(value, rounding):
+    """Round to the nearest code (halves away from zero) or down, then limit to the 4-bit input."""
+    if rounding == "nearest":
+        value = np.sign(value) * np.floor(np.abs(value) + 0.5)
+    else:
+        value = np.floor(value)
+    return np.clip(value, -8, 7).astype(np.int8)
+
+
+def raw_samples(seed, tones, sigma, count, rounding="nearest"):
+    """Tones and complex noise, quantized to the 4-bit input."""
     rng = np.random.default_rng(seed)
     n = np.arange(count)
     z = rng.normal(0, sigma, count) + 1j * rng.normal(0, sigma, count)
     for amplitude, hz in tones:
         start = rng.uniform(0, 2 * np.pi)
         z += amplitude * np.exp(1j * (2 * np.pi * hz * n / SAMPLE_RATE + start))
-    raw_i = np.clip(np.floor(z.real), -8, 7).astype(np.int8)
-    raw_q = np.clip(np.floor(z.imag), -8, 7).astype(np.int8)
-    return raw_i, raw_q
+    return quantize(z.real, rounding), quantize(z.imag, rounding)
 
 
 class Section:
@@ -139,8 +146,9 @@ def main():
     parser.add_argument("--spacing", type=float, nargs="+", default=[1e6, 2e6, 3e6, 4e6, 5e6, 6e6])
     parser.add_argument("--amplitudes", type=float, nargs=2, action="append",
                         help="tone amplitudes in input steps, repeatable")
-    parser.add_argument("--starts", type=float, nargs=2, default=[0.0, 0.0])
+    parser.add_argument("--starts", type=float, nargs=2, default=[1e6, -1e6])
     parser.add_argument("--first-read", type=int, default=320000)
+    parser.add_argument("--rounding", default="nearest", choices=["nearest", "down"])
     args = parser.parse_args()
     amplitudes = args.amplitudes or [(3.0, 3.0), (3.0, 1.5), (1.5, 3.0)]
 
@@ -158,7 +166,7 @@ def main():
              for seed in range(args.seed, args.seed + args.seeds)]
     print(f"notch_two_tone: scheme {args.scheme}, {len(cases)} runs of {reads[-1]} samples, "
           f"starts {args.starts[0] / 1e6:+.2f} and {args.starts[1] / 1e6:+.2f} MHz", flush=True)
-    raws = [raw_samples(seed, list(zip(amps, [tone0, tone0 - d])), sigma, reads[-1])
+    raws = [raw_samples(seed, list(zip(amps, [tone0, tone0 - d])), sigma, reads[-1], args.rounding)
             for d, amps, seed in cases]
     raw_i = np.stack([r[0] for r in raws])
     raw_q = np.stack([r[1] for r in raws])
