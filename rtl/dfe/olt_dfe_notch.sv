@@ -221,6 +221,8 @@ module olt_dfe_notch
     mul_a = '0;
     mul_b = '0;
     case (1'b1)
+      // Take the gradient on the cascade output rather than on this section's own output, so that a
+      // tone held by the other section does not pull the phase off its own tone
       error_valid_i: begin
         mul_a = CoefWidth'(error_i.q);
         mul_b = CoefWidth'(k_q.i);
