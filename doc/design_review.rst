@@ -521,14 +521,14 @@ worked through on a bit-exact NumPy copy of the cascade arithmetic
    * - 41
      - Two CWs of 3 steps at +2.3 MHz and -3.1 MHz in noise of 1.5 steps,
        both sections adapting on their own outputs from +1 MHz and -1 MHz.
-       Section 0 sees both tones and settles 4.3 to 6.8 kHz below its own
-       (seeds 1 to 10), and its median depth falls to 29.3 to 33.3 dB.
+       Section 0 sees both tones and settles 3.5 to 6.4 kHz below its own
+       (seeds 1 to 10), and its median depth falls to 29.9 to 35.3 dB.
        With its tone 6 dB weaker than the other, section 0 leaves its tone
        altogether.
      - medium
      - Both sections adapt on the output of section 1. Holding section 1
        until section 0 settles leaves the bias, and starting the sections
        apart only chooses the tones. The interface specification states
-       two-tone limits.
+       two-tone limits with the sections started at +1 MHz and -1 MHz.
      - ``make notch_two_tone``, ``dfe_test`` (case ``notch``),
        ``top_jammer_band1``
