@@ -168,7 +168,8 @@ on:
 With two CWs, the two sections must settle on different ones. Which section
 takes which tone is not specified. The limits below apply to two CWs at
 +2.3 MHz and at 2.3 MHz less a spacing ``d`` of 1 MHz to 6 MHz, in complex
-Gaussian noise of 1.5 steps per component, quantized to the 4-bit input.
+Gaussian noise of 1.5 steps per component, rounded to the nearest 4-bit
+input code and limited to -8 to 7.
 The tones have amplitudes of 3 and 3 input steps (equal power), or 3 and
 1.5 steps in either order (6 dB apart). Both sections are enabled with
 ``RHO_SHIFT`` 5, ``STEP`` 64 and ``ADAPT`` set, section 0 starts at ``P`` =

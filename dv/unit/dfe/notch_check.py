@@ -23,6 +23,11 @@ READ_SPACING = 1000
 NUM_READS = 16
 OFFSET = 1e6
 
+# Two-tone cases at the ends of the stated spacings, the weaker tone farther from its start
+TWO_TONE_CASES = [(6e6, (3.0, 1.5)), (1e6, (1.5, 3.0))]
+TWO_TONE_STARTS = (0x066666, 0xF9999A)
+TWO_TONE_FIRST_READ = 320000
+
 # Limits stated in the specification
 MEDIAN_DEPTH_DB = 30.0
 MIN_DEPTH_DB = 20.0
@@ -99,6 +104,92 @@ def run_section(section, simulator, build, seed):
     return ok
 
 
+def run_case(case, simulator, build):
+    """Run a command list on the testbench and return its register reads, or None."""
+    commands = os.path.join(build, f"{case.name}.cmd")
+    results = os.path.join(build, f"{case.name}.out")
+    with open(commands, "w") as handle:
+        handle.write("\n".join(case.commands) + "\n")
+    proc = subprocess.run([simulator, commands, results], capture_output=True, text=True,
+                          timeout=600)
+    if proc.returncode != 0 or proc.stdout.strip() or proc.stderr.strip():
+        print((proc.stdout + proc.stderr).strip())
+        print(f"  {case.name}: FAIL (testbench exit {proc.returncode})")
+        return None
+    with open(results) as handle:
+        reads = [line.split() for line in handle if line.startswith("R")]
+    if any(r[2] != "0" for r in reads):
+        print(f"  {case.name}: FAIL, a refused read")
+        return None
+    return reads
+
+
+def depth_db(coef, hz):
+    zero = complex(signed(coef & 0xFFFF, 16), signed(coef >> 16, 16)) / 32768
+    rho = 1 - 2.0 ** -RHO_SHIFT
+    _, response = signal.freqz([1, -zero], [1, -rho * zero], worN=[hz], fs=SAMPLE_RATE)
+    return -20 * np.log10(np.abs(response[0]))
+
+
+def run_two_tone(spacing, amplitudes, simulator, build, seed):
+    """Two-tone case of the specification with both sections adapting from +1 MHz and -1 MHz."""
+    tones = [TONE, TONE - spacing]
+    case = Case(f"notch_two_tone_{int(spacing / 1e5)}", seed)
+    case.tones = list(zip(amplitudes, tones))
+    case.sigma = SIGMA
+    case.nearest = True
+    for section, start in enumerate(TWO_TONE_STARTS):
+        base = 0x20 + 0x10 * section
+        case.write(base + 0x4, STEP)
+        case.write(base + 0x8, start)
+    for section in range(2):
+        case.write(0x20 + 0x10 * section, (RHO_SHIFT << 8) | 3)
+    case.samples(TWO_TONE_FIRST_READ)
+    for read in range(NUM_READS):
+        for offset in (0x2C, 0x28, 0x3C, 0x38):
+            case.commands.append(f"R {0x300 + offset:x}")
+        if read < NUM_READS - 1:
+            case.samples(READ_SPACING)
+    reads = run_case(case, simulator, build)
+    if reads is None:
+        return False
+    if len(reads) != 4 * NUM_READS:
+        print(f"  {case.name}: FAIL, {len(reads)} reads")
+        return False
+
+    # Median tracked frequency of each section and the cascade depth at each tone
+    tracked = []
+    depths = [[], []]
+    for section in range(2):
+        phases = [signed(int(reads[4 * k + 2 * section + 1][1], 16), 24) * SAMPLE_RATE / 2**24
+                  for k in range(NUM_READS)]
+        tracked.append(float(np.median(phases)))
+    for k in range(NUM_READS):
+        coefs = [int(reads[4 * k + 2 * section][1], 16) for section in range(2)]
+        for t, hz in enumerate(tones):
+            depths[t].append(depth_db(coefs[0], hz) + depth_db(coefs[1], hz))
+    held = [int(np.argmin([abs(f - hz) for hz in tones])) for f in tracked]
+    errors = [abs(tracked[k] - tones[held[k]]) for k in range(2)]
+    medians = [float(np.median(d)) for d in depths]
+    print(f"  {case.name}: sections at {tracked[0] / 1e6:+.4f} and {tracked[1] / 1e6:+.4f} MHz; "
+          f"cascade depth medians {medians[0]:.1f} and {medians[1]:.1f} dB, min "
+          f"{min(min(d) for d in depths):.1f} dB")
+    ok = True
+    if held[0] == held[1] or max(errors) > FREQ_LIMIT_HZ:
+        print(f"  {case.name}: FAIL, the sections are not each within {FREQ_LIMIT_HZ} Hz of a "
+              "different tone")
+        ok = False
+    if min(medians) < MEDIAN_DEPTH_DB:
+        print(f"  {case.name}: FAIL, median cascade depth below {MEDIAN_DEPTH_DB} dB")
+        ok = False
+    if min(min(d) for d in depths) < MIN_DEPTH_DB:
+        print(f"  {case.name}: FAIL, a cascade depth below {MIN_DEPTH_DB} dB")
+        ok = False
+    if ok:
+        print(f"  {case.name}: PASS")
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
@@ -109,6 +200,10 @@ def main():
     for section in range(2):
         print(f"dfe_notch_check: section {section}, CW {TONE / 1e6} MHz, seed {args.seed + section}")
         ok = run_section(section, args.sim, args.build, args.seed + section) and ok
+    for spacing, amplitudes in TWO_TONE_CASES:
+        print(f"dfe_notch_check: two CWs {spacing / 1e6} MHz apart, amplitudes {amplitudes}, "
+              f"seed {args.seed}")
+        ok = run_two_tone(spacing, amplitudes, args.sim, args.build, args.seed) and ok
     if not ok:
         print("dfe_notch_check: FAILED")
         sys.exit(1)

@@ -31,6 +31,7 @@ class Case:
         self.pulse_rate = 0.0
         self.pulse_left = 0
         self.sent = 0
+        self.nearest = False
 
     def write(self, offset, data):
         self.commands.append(f"W {BAND_BASE + offset:x} {data:x}")
@@ -58,6 +59,9 @@ class Case:
             self.pulse_left -= 1
             z += complex(self.rng.choice([-9, 9]), self.rng.choice([-9, 9]))
         self.time += 1
+        if self.nearest:
+            z = complex(math.copysign(math.floor(abs(z.real) + 0.5), z.real),
+                        math.copysign(math.floor(abs(z.imag) + 0.5), z.imag))
         return (max(-8, min(7, math.floor(z.real))), max(-8, min(7, math.floor(z.imag))))
 
     def sample(self, raw=None):
