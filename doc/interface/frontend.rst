@@ -127,12 +127,11 @@ Both sections adapt on the output of the cascade. ``e`` is the output
 section 1 this is its own output, and for section 0 it is its output after
 section 1. While section 1 is disabled it passes its input, so ``e`` is
 section 0's own ``y``. A section used with the other disabled therefore
-adapts on its own output. ``g`` is
-half the derivative of ``|e|^2`` with respect to the section's ``phi``,
-with ``w`` of both sections held, so the phase takes one sign-gradient step
-of ``STEP`` against it. The step is taken only when ``ADAPT`` is set and
-the sample is not blanked. A tone at ``f`` draws ``P`` towards it at up to
-``STEP`` per sample.
+adapts on its own output. ``g`` is half the derivative of ``|e|^2`` with
+respect to the section's ``phi``, with ``w`` of both sections held, so the
+phase takes one sign-gradient step of ``STEP`` against it. The step is
+taken only when ``ADAPT`` is set and the sample is not blanked. A tone at
+``f`` draws ``P`` towards it at up to ``STEP`` per sample.
 
 The coefficient ``Z(P)`` comes from a table of 1,025 entries
 ``T[k] = round(32767 sin(2 pi k / 1024))``, ``k = 0`` to 1,024, rounded to
@@ -169,9 +168,9 @@ With two CWs, the two sections must settle on different ones. Which section
 takes which tone is not specified. The limits below apply to two CWs at
 +2.3 MHz and at 2.3 MHz less a spacing ``d`` of 1 MHz to 6 MHz, in complex
 Gaussian noise of 1.5 steps per component, rounded to the nearest 4-bit
-input code and limited to -8 to 7.
-The tones have amplitudes of 3 and 3 input steps (equal power), or 3 and
-1.5 steps in either order (6 dB apart). Both sections are enabled with
+input code and limited to -8 to 7. The tones have amplitudes of 3 and 3
+input steps (equal power), or 3 and 1.5 steps in either order (6 dB
+apart). Both sections are enabled with
 ``RHO_SHIFT`` 5, ``STEP`` 64 and ``ADAPT`` set, section 0 starts at ``P`` =
 0x066666 (+1 MHz) and section 1 at ``P`` = 0xF9999A (-1 MHz), and 16
 coefficients and phases of each section are read 1,000 samples apart from
@@ -184,8 +183,8 @@ sample 320,000 on:
   least 30 dB, and every one is at least 20 dB.
 
 Start the sections apart. From the same phase both move towards the nearer
-or stronger tone, and the one that loses that race can take more than
-500,000 samples to reach a weaker tone several megahertz away.
+or stronger tone, and the one that loses that race can need far longer than
+320,000 samples to reach a weaker tone several megahertz away.
 
 With no CW present, an adapting section walks at random by ``STEP`` per
 sample and stays near the phase it started from for seconds (with
