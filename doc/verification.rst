@@ -149,7 +149,12 @@ CI runs ``.ci/run``, which calls ``make lint``, ``elab``, ``test``,
 ``coverage``, ``formal`` and ``mutants`` in turn with ``COVERAGE=1``,
 ``TEST_JOBS=2``, ``MUTANT_JOBS=2`` and ``SIM_THREADS=1``, so the top-level
 tests run once, on the coverage build, and ``make coverage`` reports on
-their data.
+their data. ``make test`` also writes ``build/test_results.json``, which
+lists every run with its result and a hash of the sources. ``make mutants``
+reads it to skip the clean run of a test that already passed on the same
+sources, and reads the coverage data of the tracking cases to run each
+tracking mutant only against the cases that execute its line (see
+``dv/mutants/README.rst``).
 
 Harness speed
 -------------
@@ -217,9 +222,11 @@ strobe of the epoch frame to the last write response of the record.
      - 4,800 cycles
      - ``make meas_target``: 906 cycles
    * - Wall time of CI on two cores
-     - About 30 minutes, at most 120
-     - ``taskset -c 6,7 .ci/run`` in a clean clone: 71 min 6 s, passed
-       (see CI time below), over the aim
+     - About 30 minutes, at most 45 on two otherwise idle cores
+       (``taskset -c 0,1``)
+     - ``taskset -c 6,7 .ci/run`` in a clean clone on a loaded machine:
+       71 min 6 s, passed (see CI time below), over both. Not measured
+       since on idle cores
 
 CI time
 -------
@@ -380,8 +387,208 @@ jobs) and took 14 min 41 s: about 2.5 minutes for the clean run of
 killed, and rows 32 and 37 passed the test. Row 32 was then proved
 equivalent by eqy in about 8 minutes (``python3
 dv/mutants/eqy/run_eqy.py --id 32 --depth 1 --sat-timeout 20``), and row 37
-is listed as a known issue. The whole ``make mutants`` stage was not run
-again.
+is now waived. The whole ``make mutants`` stage was not run again.
+
+Reusing the test stage
+~~~~~~~~~~~~~~~~~~~~~~
+
+In the run above, ``make mutants`` repeated work that ``make test`` had
+already done, and its tracking rows each ran all eight cases of
+``track_test`` to the end. The mutant stage now reuses the test stage in
+three ways, and no test, proof or mutant leaves CI:
+
+- The clean run of a test is skipped when the record of ``make test``
+  (``build/test_results.json``) shows that every run of the test passed on
+  the same sources. In CI this removes the clean copy of the tree, a plain
+  harness build and the eight tracking cases, and the build and run of the
+  five unit testbenches.
+- A tracking row runs only the cases whose coverage data from ``make test
+  COVERAGE=1`` does not show its line unexecuted, fastest first.
+- Each case runs with ``--stop-on-error``, so the harness ends it at the
+  first failed check. A row is still judged by the test's own messages, and
+  only the cycle watchdog or a check can kill it.
+
+The test and coverage stages are unchanged. The dump queue gained two proof
+tasks, ``olt_dump_queue:small`` and ``olt_dump_queue:cover`` (see the formal
+proofs in the design documents).
+
+These changes were measured in a copy of the tree (``git archive`` of the
+branch) while the machine ran other builds, layouts and proofs, with a load
+average of 25 to 32 on its 8 cores. Cores 6 and 7, which every timed command
+was bound to with ``taskset -c 6,7``, were shared with those jobs, so every
+wall time below is inflated by that load, and the CPU time is the fairer
+figure. The compiler cache (``CCACHE_DIR``) was one that other builds of
+the same sources had already filled, while CI starts with an empty one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Command
+     - Wall time
+     - CPU time
+   * - ``make lint``
+     - 19 to 45 s
+     - not taken
+   * - ``make elab``
+     - 250 s and 600 s (54 s in the 71-minute run)
+     - not taken
+   * - ``make sim_coverage`` (inside ``make test COVERAGE=1``)
+     - 389 s
+     - not taken
+   * - ``python3 dv/run_tests.py --suite`` with the eight tracking cases,
+       ``COVERAGE=1``
+     - 366 s
+     - 201 s
+   * - ``python3 dv/run_tests.py --suite`` with the five unit tests that
+       mutant rows name (``taskset -c 4,5``)
+     - 611 s
+     - 340 s
+   * - ``make mutants UNITS=track MUTANT_JOBS=2``, with the record of the
+       tracking cases
+     - 22 min 48 s, 7 killed, row 32 equivalent, row 37 waived
+     - 919 s
+   * - ``python3 dv/formal/run_formal.py olt_dump_queue`` (all three tasks
+       on two workers)
+     - 321 s (``bmc``), 229 s (``small``), 20 s (``cover``)
+     - not taken
+
+The tracking rows, in the new scheme:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 20 20 20
+
+   * - Row
+     - Cases run
+     - Build
+     - Run
+     - Result
+   * - 23
+     - 2 of 8 reach the line, the second kills it
+     - 57 s
+     - 65 s
+     - Killed
+   * - 24
+     - 8 of 8, the fifth kills it
+     - 56 s
+     - 25 s
+     - Killed
+   * - 25
+     - 8 of 8, the first kills it at cycle 722
+     - 32 s
+     - 1 s
+     - Killed
+   * - 28
+     - 8 of 8, the first kills it
+     - 93 s
+     - 1 s
+     - Killed
+   * - 29
+     - 8 of 8, the first kills it
+     - 167 s
+     - 2 s
+     - Killed
+   * - 30
+     - 8, no point holds its line, the fourth kills it
+     - 40 s
+     - 21 s
+     - Killed
+   * - 32
+     - 8 of 8, all passed
+     - 86 s
+     - 458 s
+     - Equivalent
+   * - 36
+     - 8 of 8, the first kills it at cycle 118
+     - 316 s
+     - 1 s
+     - Killed
+   * - 37
+     - 8 of 8, all passed
+     - 526 s
+     - 231 s
+     - Waived
+
+The build of the mutated harness now takes most of a killed row. It varies
+from 32 s to 526 s with how much of the generated code the compiler cache
+still holds and with the load. The two survivors run every case to the end,
+as before.
+
+The old scheme was run on the same rows for comparison, in a copy of the
+tree before these changes (``make mutants UNITS=track MUTANT_JOBS=2`` under
+``taskset -c 4,5``, at the same load). Its builds found in the compiler
+cache the objects that the run above had just compiled, so they took 19 to
+39 s each, and the stage totals favour it. The run time, without the
+builds, compares fairly:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Tracking share
+     - Before (clean run and all cases)
+     - After
+   * - Clean run of ``track_test``
+     - 34 s build, 463 s run
+     - none
+   * - Runs of the nine rows
+     - 1,058 s (row 23 311 s, row 30 191 s, rows 32 and 37 500 s)
+     - 805 s (row 23 65 s, row 30 21 s, rows 32 and 37 689 s)
+   * - Whole share, wall and CPU
+     - 19 min 58 s, 742 s CPU, with a warm cache
+     - 22 min 48 s, 919 s CPU, with a cold cache for the mutants
+
+Run time fell from 1,521 s to 805 s. The rows that are killed now cost
+little more than their build, and the two survivors, which must run every
+case, take most of what is left. In CI the compiler cache starts empty, so
+the old scheme also paid for the clean harness build there, which this
+comparison does not show.
+
+The unit share (``make mutants UNITS="dma dfe platform loop acq"
+MUTANT_JOBS=2``, ``taskset -c 6,7``) took 23 min 9 s and 1,295 s of CPU time
+with the record of the five unit tests, and killed 18 rows, with rows 5, 11
+and 13 proved equivalent. It ran no clean run, and the clean runs it skipped
+took 611 s (340 s of CPU time) when run as a suite. Row 33 alone took 590 s
+of run time, because ``acq_test`` ran all ten of its cases after the first
+failed. ``acq_test`` now ends at its first failing case under the mutant
+runner (``ACQ_ARGS=--stop-on-error``).
+
+Stage times before and after, each with the command and load it was
+measured under:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Stage
+     - Before: ``taskset -c 6,7 .ci/run`` in a clean clone, other cores
+       loaded by synthesis and layout
+     - After: commands above, load average 25 to 32 on 8 cores
+   * - Set-up, ``make lint``, ``make elab`` and the coverage build
+     - 3 min 9 s
+     - 45 s, 600 s and 389 s, inflated by the load
+   * - ``make test`` and ``make coverage``
+     - 36 min 0 s
+     - Unchanged, not measured again
+   * - ``make formal``
+     - 8 min 54 s
+     - Two more dump queue tasks of 229 s and 20 s under load, not
+       measured as a stage
+   * - ``make mutants``
+     - 24 min 48 s
+     - Tracking share 22 min 48 s and unit share 23 min 9 s, run one after
+       the other under load
+   * - Whole run
+     - 71 min 6 s, passed
+     - Not measured
+
+The limit of 45 minutes on two idle cores is not shown. The whole
+``.ci/run`` has not been run on this branch, and no stage was measured on
+idle cores. The test stage, which holds half of the 71 minutes, is
+unchanged here. The clock gates of the loop engine and the other units, on
+which the harness spends about half of its time (see Harness speed), are
+the next step for it, and no test was shortened.
 
 Test plan
 ---------

@@ -242,11 +242,14 @@ def judge(work, test, builds, timeout, log_dir, name, cases=None):
     if code != 0:
         return "no build"
 
-    # Run the top-level cases in the given order and end each at its first failed check
+    # Run the top-level cases in the given order and end each at its first failed check, and end the
+    # acquisition test at its first failing case
     variables = []
     if test == "track_test" and cases is not None:
         variables = ["TRACK_CASES=" + " ".join(f"{case}:{seed}" for _, case, seed in cases),
                      "SIM_ARGS=--stop-on-error"]
+    if test == "acq_test" and cases is not None:
+        variables = ["ACQ_ARGS=--stop-on-error"]
     code, output = make(work, test, timeout, log_dir / f"{name}.run.log", variables)
     if code is None:
         return "time-out"

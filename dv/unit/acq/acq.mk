@@ -15,8 +15,11 @@ $(ACQ_BENCH): rtl/olt_acq.f $(ACQ_RTL) $(ACQ_TB)
 	  -CFLAGS "-O2 -std=c++17" -Mdir $(ACQ_BUILD)/obj -f rtl/olt_acq.f \
 	  $(ACQ_TB) --top-module tb_acq -o Vtb_acq
 
+# The mutant runner sets ACQ_ARGS=--stop-on-error
+ACQ_ARGS ?=
+
 acq_test: $(ACQ_BENCH)
-	python3 dv/unit/acq/acq_run.py test --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/test
+	python3 dv/unit/acq/acq_run.py test --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/test $(ACQ_ARGS)
 
 acq_speed: $(ACQ_BENCH)
 	python3 dv/unit/acq/acq_run.py speed --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/speed

@@ -709,6 +709,7 @@ def main():
     parser.add_argument("--trials", type=int, default=20)
     parser.add_argument("--first", type=int, default=0)
     parser.add_argument("--only", default="")
+    parser.add_argument("--stop-on-error", action="store_true", help="end the test run at the first failing case")
     args = parser.parse_args()
     os.makedirs(args.workdir, exist_ok=True)
     if not os.access(args.bench, os.X_OK):
@@ -726,6 +727,9 @@ def main():
                 continue
             print(f"== {name}", flush=True)
             failures += func(args.bench, args.workdir)
+            if failures and args.stop_on_error:
+                print(f"acq_test: stopped after {name}", flush=True)
+                break
         print(f"acq_test: {failures} failure(s)")
         return 1 if failures else 0
 
