@@ -552,7 +552,10 @@ and 13 proved equivalent. It ran no clean run, and the clean runs it skipped
 took 611 s (340 s of CPU time) when run as a suite. Row 33 alone took 590 s
 of run time, because ``acq_test`` ran all ten of its cases after the first
 failed. ``acq_test`` now ends at its first failing case under the mutant
-runner (``ACQ_ARGS=--stop-on-error``).
+runner (``ACQ_ARGS=--stop-on-error``), and row 33 then took 80 s of run
+time and was killed by the second case (``make mutants UNITS=acq
+MUTANT_IDS=33``, ``taskset -c 6,7``). Rows 18, 22 and 34 ran 171 to 200 s
+each in the unit share and were not run again with this change.
 
 Stage times before and after, each with the command and load it was
 measured under:
