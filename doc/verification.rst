@@ -589,9 +589,30 @@ measured under:
 The limit of 45 minutes on two idle cores is not shown. The whole
 ``.ci/run`` has not been run on this branch, and no stage was measured on
 idle cores. The test stage, which holds half of the 71 minutes, is
-unchanged here. The clock gates of the loop engine and the other units, on
-which the harness spends about half of its time (see Harness speed), are
-the next step for it, and no test was shortened.
+unchanged here, and no test was shortened. To see what the idle clock gates
+of the loop engine, peak logic, snapshot read side and DMA engines leave of
+it, a plain harness was built from this tree merged with the branches that
+add them (``make sim``) and run beside the harness of this tree, one run on
+each of cores 4 and 5 and then with the cores swapped (``olt_sim --test
+top_track --seed 3``, 1,456,354 cycles in both, load average about 17):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Harness
+     - CPU time, first pair
+     - CPU time, second pair
+   * - This tree
+     - 37.0 s
+     - 46.8 s
+   * - With the clock gates
+     - 16.0 s
+     - 19.8 s
+
+The gated design took about 43 % of the CPU time of this tree in this
+tracking test. The acquisition and register tests were not timed, so the
+saving over the whole test stage is not known.
 
 Test plan
 ---------
