@@ -611,7 +611,9 @@ top_track --seed 3``, 1,456,354 cycles in both, load average about 17):
      - 19.8 s
 
 The gated design took about 43 % of the CPU time of this tree in this
-tracking test. The acquisition and register tests were not timed, so the
+tracking test. One pair of ``olt_sim --test acq_multi_dwell --seed 1``
+(3,584,359 cycles in both, cores 4 and 5) took 59.1 s of CPU time with the
+gates and 101.0 s without, 58 %. The other tests were not timed, so the
 saving over the whole test stage is not known.
 
 Test plan
