@@ -15,8 +15,11 @@ $(ACQ_BENCH): rtl/olt_acq.f $(ACQ_RTL) $(ACQ_TB)
 	  -CFLAGS "-O2 -std=c++17" -Mdir $(ACQ_BUILD)/obj -f rtl/olt_acq.f \
 	  $(ACQ_TB) --top-module tb_acq -o Vtb_acq
 
+# The mutant runner sets ACQ_ARGS=--stop-on-error
+ACQ_ARGS ?=
+
 acq_test: $(ACQ_BENCH)
-	python3 dv/unit/acq/acq_run.py test --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/test
+	python3 dv/unit/acq/acq_run.py test --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/test $(ACQ_ARGS)
 
 # The single-capture tests on the 64-cell array of the layout, outside CI. The search takes 16 times
 # as many passes, so the cycle limits grow alike and the 4 ms search time does not apply.

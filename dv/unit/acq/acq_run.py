@@ -730,6 +730,7 @@ def main():
     parser.add_argument("--first", type=int, default=0)
     parser.add_argument("--only", default="")
     parser.add_argument("--cells", type=int, default=1024)
+    parser.add_argument("--stop-on-error", action="store_true", help="end the test run at the first failing case")
     args = parser.parse_args()
     global CELLS
     CELLS = args.cells
@@ -749,6 +750,9 @@ def main():
                 continue
             print(f"== {name}", flush=True)
             failures += func(args.bench, args.workdir)
+            if failures and args.stop_on_error:
+                print(f"acq_test: stopped after {name}", flush=True)
+                break
         print(f"acq_test: {failures} failure(s)")
         return 1 if failures else 0
 
