@@ -53,6 +53,53 @@ Units
      - 1 each
      - Snapshot capture, 1,024-cell search, peak detection and hand-off
 
+Size parameters
+~~~~~~~~~~~~~~~
+
+Two sizes are parameters of the RTL, set on ``olt_top`` and passed down to
+the unit. Their defaults are the package constants, which give the block
+specified in ``interface.rst``. A smaller value builds the same RTL with
+fewer lanes or cells, which the layout uses for the two units that are too
+large to place and route whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 10 60
+
+   * - Parameter
+     - Units
+     - Default
+     - What follows from it
+   * - ``Lanes``
+     - ``olt_top``, ``olt_ctx``
+     - 8
+     - Lanes, channels (12 per lane), code SRAM ports in use, shadow banks
+       (one for a single lane, else two of ``Lanes / 2`` lanes), hand-off
+       pool, dump queue depth, measurement latch stores, channel vectors
+       of the tracking registers and the end of the descriptor window
+   * - ``Cells``
+     - ``olt_top``, ``olt_acq``
+     - 1,024
+     - Code-phase cells, passes per search (``ceil(2L / Cells)``), drain
+       length (``Cells / 4``), broadcast groups of 16 cells, the sums' RAM
+       depth, the replica preload and the pass field of the drain tags
+
+``Lanes`` must be a power of two of at most 8, and ``Cells`` a power of two
+of at least 64, which elaboration checks. Channel and lane numbers keep the
+package widths at every size, so every record and register field is laid
+out as in the full block. With fewer than eight lanes the unused code SRAM
+ports of ``olt_codemem`` are tied idle in ``olt_top``, and the loop engine,
+DMA and register file keep their 96-channel tables, of which only the first
+``12 x Lanes`` channels are used. The measurement record still has 96
+entries, which a reduced ``olt_ctx`` cannot supply, so a reduced ``olt_top``
+is built for lint and elaboration only and is not simulated.
+
+The layout runs ``olt_ctx`` at ``Lanes = 1`` and ``olt_acq`` at
+``Cells = 64`` (see the layout section of ``design/implementation.rst``).
+``make lint`` checks both reduced units and a reduced ``olt_top``
+(``Lanes = 1``, ``Cells = 64``), and ``make elab`` elaborates that reduced
+top as well as the full one.
+
 Signals between units
 ---------------------
 

@@ -501,7 +501,9 @@ corner. ``make pnr`` fails when the summary is missing or shows a DRC
 violation, an unrouted net or a negative slack.
 
 The units above 40,000 cells (``olt_ctx`` with its lanes, ``olt_loop`` and
-``olt_acq``) have no reduced-size configuration yet and are not in the list.
+``olt_acq``) are not in the default list. ``olt_ctx`` and ``olt_acq`` are
+laid out at a reduced size of the same RTL (see `Reduced sizes`_ below), and
+``olt_loop`` has no reduced-size configuration.
 
 .. list-table:: Settings of the layout
    :header-rows: 1
@@ -616,6 +618,129 @@ cover both corners. With it the hold repair after clock tree synthesis found
 1,815 failing endpoints, most of them the wide record inputs of ``olt_dma``
 and the reset, and stopped at the resizer's buffer limit (3,773 buffers), so
 the range is not used.
+
+Reduced sizes
+^^^^^^^^^^^^^
+
+``olt_ctx`` and ``olt_acq`` are laid out at a reduced size of the same RTL.
+The sizes are top-level parameters, set per unit in ``syn/pnr/config.mk``
+(``OLT_TOP_PARAMS_<unit>``) and handed to the slang front end as ``-G``
+options through the flow's ``VERILOG_TOP_PARAMS``. You start one unit at a
+time with::
+
+   make pnr PNR_UNITS=olt_acq PNR_OUT=build/pnr PNR_CORES=3
+
+.. list-table:: Sizes of the layout
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Unit
+     - Size
+     - Reason
+   * - ``olt_acq``
+     - ``Cells = 64``
+     - The smallest array that keeps all four drain pipelines with their
+       sums and whole broadcast groups of 16 cells. The broadcast tree has
+       four branches of one group each instead of eight of eight, and the
+       sums (1,600 bits) are flops instead of a macro, because they are
+       below 4,096 bits. The capture buffer, replica generator, sequencer
+       and peak detector are built at full size.
+   * - ``olt_ctx``
+     - ``Lanes = 1``
+     - The smallest tracking engine. It has one shadow bank instead of two,
+       so the turn between the banks is not laid out. Two lanes keep both
+       banks, at about 57,000 more cells.
+
+The flow's synthesis gives the following sizes. For ``olt_ctx`` only the
+synthesis step of the flow was run, with the same configuration. Cells count
+the macros, one cell each.
+
+.. list-table:: Synthesis step of the layout flow
+   :header-rows: 1
+   :widths: 22 12 10 28 14 14
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Area (um\ :sup:`2`)
+     - Yosys
+   * - ``olt_acq``, ``Cells = 64``
+     - 102,404
+     - 16,482
+     - 20 ``fakeram7_256x32``
+     - 21,441
+     - 10.2 min, 0.59 GB
+   * - ``olt_ctx``, ``Lanes = 1``
+     - 94,148
+     - 19,172
+     - 6 ``fakeram7_64x256``, 4 ``fakeregfile_32x46``
+     - 23,022
+     - 5.7 min, 0.39 GB
+
+Both reduced units stay well above 40,000 cells, because most of their
+logic does not scale with the parameter. In ``olt_acq`` the peak detector,
+capture buffer, replica generator and sequencer keep their full size, and
+in ``olt_ctx`` one lane alone is about 57,000 cells.
+
+The first attempt on ``olt_acq`` ran ``make pnr PNR_UNITS=olt_acq
+PNR_OUT=build/pnr PNR_CORES=3`` in a memory limit of 11 GB, on a shared
+machine with a load average near 25. It was stopped after two hours in the
+pin access of global routing, when the time available ended, so it has no
+routing, DRC or sign-off result. ``olt_ctx`` was not started, because the
+layouts run one at a time. The figures up to the stop are these.
+
+.. list-table:: ``olt_acq`` at ``Cells = 64``, first attempt, stopped in global routing
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Instances after placement, after clock tree synthesis
+     - 106,800 and 114,422, with 20 ``fakeram7_256x32`` macros
+   * - Core area and utilization
+     - 53,929 um\ :sup:`2`, 40 %
+   * - Setup after placement (ideal clock) and after clock tree synthesis
+     - +157.5 ps, then +11.5 ps, no violating endpoint
+   * - Hold after clock tree synthesis and its repair
+     - -442.6 ps on 422 endpoints, after 3,234 hold buffers
+   * - Clock tree
+     - About 690 ps from ``clk_i`` to a flop at the slow corner, with
+       23 delay buffers, and a skew of 397 ps
+   * - Router DRC, routed nets, slack at WC and BC after routing
+     - Not reached
+   * - Run time to the stop
+     - Synthesis 10.2 min, floorplan with macro placement 19.5 min,
+       placement 35.3 min, clock tree synthesis 13.8 min, then global
+       routing
+   * - Peak memory to the stop
+     - 2.37 GB for the whole run (the limit's counter), 1.85 GB in one step
+       (global placement)
+
+The worst hold path starts at a port. It runs from ``code_ready_i`` into
+``u_replica.req_valid_q``, where the input is timed against the 150 ps
+latency of ``clk_io`` and the flop sees the unit's own tree of about
+690 ps. The unit therefore needs an insertion delay of its own in the
+latency table of ``syn/pnr/constraint.sdc`` before its hold can close.
+
+Detailed routing was not reached, where the memory peaks. The routed
+``olt_dma`` (20,610 instances) peaked at 7.4 GB there, and the reduced
+``olt_acq`` has more than five times as many instances. A layout of these
+units needs either more memory and time than one layout gets on this
+machine or a split into smaller units.
+
+The reduced acquisition array is also simulated. ``make acq_test_cells64``
+builds the unit testbench with ``Cells = 64`` and runs eight of the ten
+tests of ``make acq_test`` against the model with 64 cells a pass:
+``refused``, ``code_511``, ``soft_reset``, ``boc``, ``far_bins``,
+``frame_12``, ``start_stopped`` and ``busy_writes``. Peaks, noise floor,
+capture count and hand-off match the model bit for bit. The search takes 16
+times as many passes, so the cycle limits grow alike and the 4 ms search
+time does not apply. The two tests with several captures a dwell
+(``dwell_3ms_x4`` and ``dwell_restart``) are left out, because their sample
+files hold the captures of two passes, and at 64 cells both the bench and
+the model run out of samples. A reduced ``olt_ctx`` is linted and elaborated
+but not simulated.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
