@@ -685,12 +685,12 @@ in ``olt_ctx`` one lane alone is about 57,000 cells.
 
 The first attempt on ``olt_acq`` ran ``make pnr PNR_UNITS=olt_acq
 PNR_OUT=build/pnr PNR_CORES=3`` in a memory limit of 11 GB, on a shared
-machine with a load average near 25. It was stopped after two hours in the
-pin access of global routing, when the time available ended, so it has no
-routing, DRC or sign-off result. ``olt_ctx`` was not started, because the
+machine with a load average near 25. It was stopped after two hours, in
+the timing repair that follows global routing, when the time available
+ended, so it has no detailed route, DRC or sign-off result. ``olt_ctx`` was not started, because the
 layouts run one at a time. The figures up to the stop are these.
 
-.. list-table:: ``olt_acq`` at ``Cells = 64``, first attempt, stopped in global routing
+.. list-table:: ``olt_acq`` at ``Cells = 64``, first attempt, stopped after global routing
    :header-rows: 1
    :widths: 40 60
 
@@ -707,15 +707,21 @@ layouts run one at a time. The figures up to the stop are these.
    * - Clock tree
      - About 690 ps from ``clk_i`` to a flop at the slow corner, with
        23 delay buffers, and a skew of 397 ps
-   * - Router DRC, routed nets, slack at WC and BC after routing
+   * - Global routing
+     - 109,614 nets, no overflow, 686,644 um of wire, 12 % of the routing
+       resources
+   * - Setup after global routing, before its repair
+     - -159.2 ps on 232 endpoints, the worst at register inputs of
+       ``u_csr``. The repair had reached -93.3 ps when the run was stopped.
+   * - Router DRC, detailed-routed nets, slack at WC and BC after routing
      - Not reached
    * - Run time to the stop
      - Synthesis 10.2 min, floorplan with macro placement 19.5 min,
-       placement 35.3 min, clock tree synthesis 13.8 min, then global
-       routing
+       placement 35.3 min, clock tree synthesis 13.8 min, global routing
+       with its pin access and repairs 38 min to the stop
    * - Peak memory to the stop
-     - 2.37 GB for the whole run (the limit's counter), 1.85 GB in one step
-       (global placement)
+     - 3.54 GB for the whole run (the limit's counter), reached in the
+       repair after global routing
 
 The worst hold path starts at a port. It runs from ``code_ready_i`` into
 ``u_replica.req_valid_q``, where the input is timed against the 150 ps
