@@ -69,8 +69,8 @@ tell which samples a search used:
   they reach the engine, not by their sample counts, so a restart of the
   time base never lengthens it (see `Time base restart during a search`_).
 * The first capture of the second run of a BOC search starts with the first
-  output sample of index 0 that opens after the quarter-chip step, which
-  follows the end of the first run (see `BOC searches`_).
+  output sample of index 0 whose first frame comes after the step frame of
+  the search (see `BOC searches`_).
 
 Search grid
 ~~~~~~~~~~~
@@ -179,10 +179,27 @@ a quarter chip from the output boundaries loses up to 12 dB. A search with
 (grid, floor and refinement). The resampler then takes one quarter-chip
 step (2\ :sup:`31` added in one advance), and the second run repeats the
 search on new captures. The step stays in the resampler's time line
-after the search, so every later search runs on the stepped line. The
-length of the first run is not specified, so you can only bound the
-second run's first capture: it lies on the stepped line after the last
-capture of the first run and ends before ``DONE``. The result of the run
+after the search, so every later search runs on the stepped line.
+
+The step is added in the advance of the step frame, which is the frame
+that reaches the engine exactly ``R x 4,096`` frames after the frame that
+closed the last sample of the first run's last capture. ``R`` is the
+number of replays of that capture:
+
+* ``R = P x NUM_BINS + 2`` when one capture serves the whole run
+  (``NCOH <= K``), where ``P = ceil(2L / 1024)`` is the number of passes.
+* ``R = 1`` when each (pass, bin) takes captures of its own
+  (``NCOH > K``).
+
+The frames are counted as they reach the engine, as in the gap between
+captures, so a restart of the time base neither shortens nor lengthens the
+wait. The second run's first capture starts with the first output sample
+of index 0 whose first frame comes after the step frame, and its later
+captures follow the gap rule above. The step frame does not depend on how
+long the first run's replays take, because the first run always ends
+before it. For example, a search of a 511-chip code with 3 bins and one
+capture has ``R = 5``, so the step frame comes 20,480 frames after the
+first run's capture closes. The result of the run
 with the larger refined peak 0 magnitude is kept whole (peaks, floor,
 capture count and fraction), the first run on a tie. ``STATUS.RUN`` says
 which one. The worst loss is then that of an eighth of a chip, about 4 dB.
