@@ -189,9 +189,13 @@ Acquisition
      - high
      - BOC searches run a second time with the resampler phase moved by a
        quarter chip, and the stronger result is kept (worst loss about
-       4 dB).
+       4 dB). The step is taken a fixed number of frames after the first
+       run's last capture closes, one 4,096-frame gap per replay of that
+       capture, so the second run's capture follows from the settings and
+       not from the length of the first run.
      - ``acq_test`` case ``boc`` (a smoke test: two captures a quarter chip
-       apart, signal found)
+       apart, signal found), ``acq_boc`` against the model, assertion
+       ``step_late_a``
    * - 16 (R2 3)
      - E1 with 4 ms coherent, 16 non-coherent sums and 128 bins takes about
        65 s. Hand-off then extrapolates the code phase over about 60 s, and

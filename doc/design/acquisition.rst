@@ -67,9 +67,10 @@ the event:
        because the index steps by one per frame and the capture's end is
        seen at most a few frames after the closing frame (an assertion
        checks fewer than 16).
-   * - Quarter-chip step requested
-     - Frames after the one whose advance takes the step, so the first
-       capture of a BOC search's second run opens on the stepped line.
+   * - Quarter-chip step taken
+     - Frames after the step frame, the one whose advance takes the step,
+       so the first capture of a BOC search's second run opens on the
+       stepped line.
 
 The index does not follow the time base count, so a restart of the time
 base, which begins the count again at zero, neither holds nor shortens the
@@ -81,9 +82,34 @@ the sequencer arms the buffer in the cycle after the configuration check,
 before it has computed the capture length. That length is read only at the
 last sample of the capture, which is at least 10,240 samples away, while the
 set-up ends within about 60 cycles. A search refused by the set-up cancels
-the armed capture. The second run of a BOC search is armed together with
-the step. Every other capture is armed when the sequencer has replayed the
+the armed capture. The second run of a BOC search is armed when the first
+run ends. Every other capture is armed when the sequencer has replayed the
 previous one.
+
+In the first run of a BOC search the sequencer gives the buffer the wait
+``R x 4,096`` frames, with ``R = P x NUM_BINS + 2`` for a search with one
+capture and ``R = 1`` for a multi-capture search. The product is formed in
+free-running registers from the configuration, two cycles after the set-up,
+long before any capture closes. When a capture of that run closes, the
+buffer loads a 25-bit down-counter with the wait less the frames that have
+passed since the closing frame, and holds the gate shut. A request for
+another capture of the same run cancels the count, so only the run's last
+capture times the step. The step is taken on the frame at which the count
+runs out, provided the sequencer has reported the end of the first run by
+then. Otherwise it is taken on the next frame after that report, and the
+assertion ``step_late_a`` fails unless frames have come faster than one
+per 12 cycles since the command.
+
+The wait gives each replay of the last capture one capture gap, 49,152
+cycles at the front-end rate. A replay takes at most 20,480 cycles, a pass
+adds at most an LFSR step of 10,239 chips and the 1,024-cycle preload, and
+the grid end adds about 400 cycles, so the first run always ends before
+the step frame and the second run's first capture does not depend on its
+length. The snapshot cannot be written earlier, because the first run
+replays its last capture up to its end. The price is that the wait is
+sized for the longest replay, not the actual one. At one frame per cycle,
+as in the unit testbenches, the first run may end after the step frame,
+and the step then follows the end.
 
 A later capture follows its gap only when it is armed before its first
 sample of index 0 after the gap closes. The longest time from the end of

@@ -146,6 +146,7 @@ module olt_acq
   logic cap_req;
   logic [SnapIndexWidth-1:0] cap_len;
   logic step_req;
+  logic [StepWaitWidth-1:0] step_gap;
   logic cap_done;
   logic [CountWidth-1:0] cap_count;
   logic [FracWidth-1:0] cap_frac;
@@ -171,6 +172,7 @@ module olt_acq
       .cap_cancel_i   (refused),
       .cap_len_i      (cap_len),
       .step_req_i     (step_req),
+      .step_gap_i     (step_gap),
       .cap_done_o     (cap_done),
       .cap_count_o    (cap_count),
       .cap_frac_o     (cap_frac),
@@ -234,6 +236,7 @@ module olt_acq
       .cap_req_o       (cap_req),
       .cap_len_o       (cap_len),
       .step_req_o      (step_req),
+      .step_gap_o      (step_gap),
       .cap_done_i      (cap_done),
       .cap_count_i     (cap_count),
       .cap_frac_i      (cap_frac),

@@ -23,6 +23,7 @@ module olt_acq_ctrl
     output logic                      cap_req_o,
     output logic [SnapIndexWidth-1:0] cap_len_o,
     output logic                      step_req_o,
+    output logic [ StepWaitWidth-1:0] step_gap_o,
     input  logic                      cap_done_i,
     input  logic [    CountWidth-1:0] cap_count_i,
     input  logic [     FracWidth-1:0] cap_frac_i,
@@ -134,6 +135,26 @@ module olt_acq_ctrl
   always_ff @(posedge clk_i) begin
     rate_product_q <= freq_q * cfg_i.bin_step;
   end
+
+  // Frames from the first run's last capture to the quarter-chip step
+  logic [ReplayCountWidth-1:0] grid_replays_q;
+  logic [ReplayCountWidth-1:0] step_replays;
+  logic [StepWaitWidth-1:0] step_gap_q;
+
+  assign step_replays = multi_q ? ReplayCountWidth'(1) : grid_replays_q + ReplayCountWidth'(2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grid_replays_q <= '0;
+      step_gap_q <= '0;
+    end else begin
+      grid_replays_q <= (ReplayCountWidth'(last_pass_q) + ReplayCountWidth'(1)) *
+          ReplayCountWidth'(cfg_i.num_bins);
+      step_gap_q <= (cfg_i.boc && !run_q) ? StepWaitWidth'(step_replays) << CaptureGapShift : '0;
+    end
+  end
+
+  assign step_gap_o = step_gap_q;
 
   // Replay issue
   logic issue_data;

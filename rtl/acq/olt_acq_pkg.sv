@@ -62,6 +62,13 @@ package olt_acq_pkg;
   // that a restart of the time base cannot hold it
   localparam int unsigned GapCountWidth = 13;
   localparam int unsigned GapCloseLimit = 16;
+
+  // A BOC search waits one capture gap per replay of the first run's last capture, at most
+  // 32 passes x 128 bins + 2 replays
+  localparam int unsigned CaptureGapShift = 12;
+  localparam int unsigned ReplayCountWidth = 13;
+  localparam int unsigned StepWaitWidth = ReplayCountWidth + CaptureGapShift;
+
   localparam int unsigned ReplicaFifoDepth = 4;
 
   // Register offsets within the acquisition range

@@ -27,6 +27,7 @@ module olt_acqbuf
     input  logic                      cap_cancel_i,
     input  logic [SnapIndexWidth-1:0] cap_len_i,
     input  logic                      step_req_i,
+    input  logic [ StepWaitWidth-1:0] step_gap_i,
     output logic                      cap_done_o,
     output logic [    CountWidth-1:0] cap_count_o,
     output logic [     FracWidth-1:0] cap_frac_o,
@@ -202,10 +203,12 @@ module olt_acqbuf
   // two-input add
   logic step_pending_d;
   logic [FracWidth:0] addend_q;
+  logic step_take;
+  logic step_wait_q;
 
   always_comb begin
     step_pending_d = step_pending_q;
-    if (step_req_i) begin
+    if (step_take) begin
       step_pending_d = 1'b1;
     end
     if (s1_valid_q && step_pending_q) begin
@@ -430,8 +433,8 @@ module olt_acqbuf
   // The gap ends on the frame whose index equals the end, because the index steps by one frame
   assign gap_reached = (frame_index_q == gap_end_q);
   assign close_age = frame_index_q - quant_last_q;
-  assign gate_event = cmd_i || step_req_i || cap_done_q;
-  assign frame_eligible = (hold_q == '0) && !step_pending_q && !gate_event &&
+  assign gate_event = cmd_i || step_take || cap_done_q;
+  assign frame_eligible = (hold_q == '0) && !step_pending_q && !step_wait_q && !gate_event &&
       (!gap_on_q || gap_reached);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -448,13 +451,61 @@ module olt_acqbuf
       end else if (hold_q != '0) begin
         hold_q <= hold_q - 1'b1;
       end
-      if (cmd_i || step_req_i) begin
+      if (cmd_i || step_take) begin
         gap_on_q <= 1'b0;
       end else if (writing && write_last) begin
         gap_on_q  <= 1'b1;
         gap_end_q <= quant_last_q + GapCountWidth'(CaptureGap);
       end else if (s1_valid_q && gap_reached) begin
         gap_on_q <= 1'b0;
+      end
+    end
+  end
+
+  // Time the quarter-chip step of a BOC search from the first run's last capture. A capture of
+  // the same run that is asked for later cancels the wait. The first run ends long before the
+  // step frame at the front-end rate, and the step waits for it only at faster frame rates.
+  logic step_ready_q;
+  logic step_reached_q;
+  logic [StepWaitWidth-1:0] step_left_q;
+  logic step_due;
+  logic step_load;
+
+  assign step_due  = step_reached_q || (s1_valid_q && (step_left_q == StepWaitWidth'(1)));
+  assign step_take = step_wait_q && (step_ready_q || step_req_i) && step_due;
+  assign step_load = writing && write_last && (step_gap_i != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_wait_q <= 1'b0;
+      step_ready_q <= 1'b0;
+      step_reached_q <= 1'b0;
+      step_left_q <= '0;
+    end else if (clear_i || cmd_i) begin
+      step_wait_q <= 1'b0;
+      step_ready_q <= 1'b0;
+      step_reached_q <= 1'b0;
+    end else begin
+      if (step_req_i) begin
+        step_ready_q <= 1'b1;
+      end
+
+      // Count down to the frame before the step frame
+      if (step_load) begin
+        step_wait_q <= 1'b1;
+        step_reached_q <= 1'b0;
+        step_left_q <= step_gap_i - StepWaitWidth'(close_age) - StepWaitWidth'(s1_valid_q);
+      end else if (cap_req_i && !step_req_i) begin
+        step_wait_q <= 1'b0;
+      end else if (step_take) begin
+        step_wait_q <= 1'b0;
+        step_ready_q <= 1'b0;
+        step_reached_q <= 1'b0;
+      end else if (step_wait_q && !step_reached_q && s1_valid_q) begin
+        step_left_q <= step_left_q - StepWaitWidth'(1);
+        if (step_left_q == StepWaitWidth'(1)) begin
+          step_reached_q <= 1'b1;
+        end
       end
     end
   end
@@ -606,6 +657,30 @@ module olt_acqbuf
   `OLT_ASSERT(snap_quiet_a, !snap_en |-> !snap_due, clk_i, rst_ni)
   `OLT_ASSERT(snap_held_a, !snap_en |=> $stable({read_data_q, read_select_q, ram_row_q}), clk_i,
               rst_ni)
+
+  // At one frame per 12 cycles or fewer, the first run must end before the step frame
+  logic [3:0] frame_spacing_q;
+  logic fast_frames_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_spacing_q <= '1;
+      fast_frames_q   <= 1'b0;
+    end else begin
+      if (s1_valid_q) begin
+        frame_spacing_q <= '0;
+      end else if (frame_spacing_q != '1) begin
+        frame_spacing_q <= frame_spacing_q + 4'd1;
+      end
+      if (cmd_i) begin
+        fast_frames_q <= 1'b0;
+      end else if (s1_valid_q && (frame_spacing_q < 4'd11)) begin
+        fast_frames_q <= 1'b1;
+      end
+    end
+  end
+
+  `OLT_ASSERT_NEVER(step_late_a, step_take && step_reached_q && !fast_frames_q, clk_i, rst_ni)
 `endif
   `OLT_ASSERT_NEVER(write_read_clash_a, write_en_q && read_en_q, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(bank_enable_multiple_a, !$onehot0(ram_en_q), clk_i, rst_ni)
@@ -618,6 +693,8 @@ module olt_acqbuf
   `OLT_ASSERT(gap_close_recent_a,
               !(writing && write_last) || (close_age < GapCountWidth'(GapCloseLimit)), clk_i,
               rst_ni)
+  `OLT_ASSERT_NEVER(step_without_capture_a, step_req_i && !step_wait_q, clk_i, rst_ni)
+  `OLT_ASSERT_NEVER(step_twice_a, step_take && step_pending_q, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(restart_outside_search_a, $rose(restart_q) && !$past(search_i), clk_i, rst_ni)
 
 endmodule
