@@ -97,6 +97,16 @@ std::vector<AcqCapture> acq_take_captures(const AcqConfig& config, const std::ve
   return captures;
 }
 
+int acq_boc_step_replays(const AcqConfig& config) {
+  if (config.ncoh > config.periods_per_capture()) return 1;
+  int passes = (config.half_chips() + 1023) / 1024;
+  return passes * config.num_bins + 2;
+}
+
+uint64_t acq_boc_step_frame(const AcqConfig& config, uint64_t run0_last) {
+  return run0_last + uint64_t(acq_boc_step_replays(config)) * kAcqCaptureGap;
+}
+
 // Grid
 
 std::vector<int8_t> acq_replica(const AcqConfig& config, const CodeMemory* memory) {

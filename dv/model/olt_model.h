@@ -797,6 +797,10 @@ int acq_run_captures(const AcqConfig& config);
 // Captures of one run from the output samples of one resampler time line, by the capture rules
 std::vector<AcqCapture> acq_take_captures(const AcqConfig& config, const std::vector<AcqResampler::Output>& outputs,
                                           uint64_t first_frame);
+// Replays of the first run's last capture that a BOC search waits out before its quarter-chip step
+int acq_boc_step_replays(const AcqConfig& config);
+// Frame whose advance takes the quarter-chip step, from the frame that closed the first run's last capture
+uint64_t acq_boc_step_frame(const AcqConfig& config, uint64_t run0_last);
 
 struct AcqPeak {
   uint32_t p = 0;

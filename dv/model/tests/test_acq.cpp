@@ -185,3 +185,29 @@ MODEL_TEST(acq_capture_rules) {
     CHECK_EQ(captures[k].samples.size(), size_t(13680));
   }
 }
+
+MODEL_TEST(acq_boc_step_rule) {
+  // Check one capture for the run: passes times bins plus the two refinement replays
+  AcqConfig c;
+  c.code_len = 511;
+  c.num_bins = 3;
+  c.coh_len = 10;
+  c.ncoh = 2;
+  CHECK_EQ(acq_boc_step_replays(c), 5);
+  CHECK_EQ(acq_boc_step_frame(c, 41000), uint64_t(41000 + 20480));
+
+  // Check two passes of a 1,023-chip code
+  c.code_len = 1023;
+  c.coh_len = 1;
+  c.ncoh = 10;
+  c.num_bins = 41;
+  CHECK_EQ(acq_boc_step_replays(c), 2 * 41 + 2);
+
+  // Check captures of their own per (pass, bin): one replay of the last capture
+  c.code_len = 342;
+  c.num_bins = 1;
+  c.coh_len = 10;
+  c.ncoh = 3;
+  CHECK_EQ(acq_boc_step_replays(c), 1);
+  CHECK_EQ(acq_boc_step_frame(c, 100), uint64_t(100 + 4096));
+}
