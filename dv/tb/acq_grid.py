@@ -11,7 +11,7 @@ import acq_model as model  # noqa: E402
 
 
 def parse(path):
-    params = dict(captures=[], peaks=[])
+    params = dict(runs={}, models={}, peaks=[])
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
@@ -26,10 +26,19 @@ def parse(path):
                 params.update({name: int(value) for name, value in zip(names, values)})
             elif key == "chips" and len(values) == 1:
                 params["chips"] = np.array([int(c) for c in values[0]], dtype=np.int64)
-            elif key == "capture" and len(values) == 2:
-                params["captures"].append((int(values[0]), int(values[1])))
-            elif key == "result" and len(values) == 4:
-                params["detect"], params["floor"], params["count"], params["frac"] = (int(v) for v in values)
+            elif key == "capture" and len(values) == 3:
+                run, count, frac = (int(v) for v in values)
+                params["runs"].setdefault(run, []).append((count, frac))
+            elif key == "model" and len(values) == 5:
+                run, detect, floor, count, frac = (int(v) for v in values)
+                params["models"].setdefault(run, dict(peaks=[])).update(detect=detect, floor=floor, count=count,
+                                                                        frac=frac)
+            elif key == "model_peak" and len(values) == 5:
+                run, p, b, u, mag = (int(v) for v in values)
+                params["models"].setdefault(run, dict(peaks=[]))["peaks"].append(dict(phase=p, bin=b, freq=u, mag=mag))
+            elif key == "result" and len(values) == 5:
+                params["detect"], params["floor"], params["count"], params["frac"], params["run"] = \
+                    (int(v) for v in values)
             elif key == "peak" and len(values) == 4:
                 p, b, u, mag = (int(v) for v in values)
                 params["peaks"].append(dict(phase=p, bin=b, freq=u, mag=mag))
@@ -38,12 +47,18 @@ def parse(path):
     for name in ("samples", "code_len", "chips", "detect"):
         if name not in params:
             sys.exit(f"acq_grid: {name} missing from {path}")
-    if len(params["peaks"]) != 4 or not params["captures"]:
-        sys.exit("acq_grid: four peaks and at least one capture are needed")
+    if len(params["peaks"]) != 4:
+        sys.exit("acq_grid: four peaks are needed")
+    runs = 2 if params["boc"] else 1
+    if sorted(params["runs"]) != list(range(runs)) or sorted(params["models"]) != list(range(runs)):
+        sys.exit(f"acq_grid: captures and a model result are needed for each of {runs} run(s)")
+    for run, model_run in params["models"].items():
+        if len(model_run["peaks"]) != 4 or "floor" not in model_run:
+            sys.exit(f"acq_grid: model result of run {run} is incomplete")
     return params
 
 
-def search(params, capture):
+def search(params, capture, captures, run):
     """Grid, floor and refined peak 0 of one run, with the captures in the order the run takes them."""
     two_l = 2 * params["code_len"]
     rep = model.replica(params["chips"], bool(params["boc"]))
@@ -54,7 +69,6 @@ def search(params, capture):
     cap_len = per_capture * period_len
     passes = (two_l + 1023) // 1024
     bins = dict(bin_centre=params["bin_centre"] & 0xFFFFFFFF, bin_step=params["bin_step"])
-    captures = params["captures"]
     cache = {}
 
     def snapshot(index):
@@ -66,7 +80,7 @@ def search(params, capture):
         return cache[index]
 
     # Grid, each (pass, bin) on its own captures in a multi-capture dwell
-    print(f"acq_grid: {passes} pass(es), {params['num_bins']} bins, {len(captures)} capture(s), "
+    print(f"acq_grid: run {run}, {passes} pass(es), {params['num_bins']} bins, {len(captures)} capture(s), "
           f"BOC {params['boc']}", flush=True)
     grid = [np.zeros(two_l, dtype=np.int64) for _ in range(params["num_bins"])]
     used = 0
@@ -107,25 +121,50 @@ def search(params, capture):
     return peaks, floor, detect, best_capture
 
 
+def compare(name, got, want):
+    ok = got == want
+    print(f"acq_grid: {'ok  ' if ok else 'FAIL'} {name} {got}, NumPy {want}")
+    return 0 if ok else 1
+
+
 def main():
     if len(sys.argv) != 2:
         sys.exit("usage: acq_grid.py PARAMS")
     params = parse(sys.argv[1])
     capture = model.Capture(params["samples"], params["prewipe"], params["resample"], params["shift"],
                             params["code_len"])
-    peaks, floor, detect, (count, frac) = search(params, capture)
-
     failures = 0
+
+    # Check that run 1 starts on the line one quarter-chip step after run 0
+    if params["boc"]:
+        try:
+            capture.check_alignment(params["runs"][0][0], params["runs"][1][0], 1 << 31)
+            print("acq_grid: ok   run 1 captures a quarter chip after run 0", flush=True)
+        except AssertionError as error:
+            failures += 1
+            print(f"acq_grid: FAIL run 1 capture against run 0: {error}", flush=True)
+
+    # Search every run and compare it with the model's run
+    results = []
+    for run in sorted(params["runs"]):
+        peaks, floor, detect, (count, frac) = search(params, capture, params["runs"][run], run)
+        results.append(dict(peaks=peaks, floor=floor, detect=detect, count=count, frac=frac))
+        want = params["models"][run]
+        for k in range(4):
+            failures += compare(f"run {run} model peak {k}", want["peaks"][k], peaks[k])
+        for name in ("floor", "detect", "count", "frac"):
+            failures += compare(f"run {run} model {name}", want[name], results[-1][name])
+
+    # Keep the run with the larger refined peak 0, the first on a tie
+    kept = 1 if len(results) == 2 and results[1]["peaks"][0]["mag"] > results[0]["peaks"][0]["mag"] else 0
+    result = results[kept]
     for k in range(4):
-        ok = params["peaks"][k] == peaks[k]
-        failures += not ok
-        print(f"acq_grid: {'ok  ' if ok else 'FAIL'} peak {k} {params['peaks'][k]}, NumPy {peaks[k]}")
-    checks = [("NOISE_FLOOR", params["floor"], floor), ("DETECT", params["detect"], detect),
-              ("CAPTURE_COUNT", params["count"], count), ("CAPTURE_FRAC", params["frac"], frac)]
+        failures += compare(f"peak {k}", params["peaks"][k], result["peaks"][k])
+    checks = [("NOISE_FLOOR", params["floor"], result["floor"]), ("DETECT", params["detect"], result["detect"]),
+              ("CAPTURE_COUNT", params["count"], result["count"]), ("CAPTURE_FRAC", params["frac"], result["frac"]),
+              ("STATUS.RUN", params["run"], kept)]
     for name, got, want in checks:
-        ok = got == want
-        failures += not ok
-        print(f"acq_grid: {'ok  ' if ok else 'FAIL'} {name} {got}, NumPy {want}")
+        failures += compare(name, got, want)
     print(f"acq_grid: {failures} failure(s)")
     return 1 if failures else 0
 
