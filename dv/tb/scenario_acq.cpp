@@ -63,7 +63,6 @@ AcqSearch ca_search(int prn) {
 
 AcqBench::AcqBench(Harness& harness, const AcqSearch& capture)
     : harness_(harness), capture_(capture), search_(capture), front_end_(capture.config.band ? 1 : 0) {
-  stepped_.quarter_step();
   harness_.frame_listeners.push_back([this](const SampleSource::Frame& frame) { observe(frame); });
 }
 
@@ -76,11 +75,26 @@ void AcqBench::observe(const SampleSource::Frame& frame) {
   Sample sample = front_end_.process(frame.raw[band], frame.present[band], frame.count);
   front_end_samples_.push_back(int8_t(sample.i));
   front_end_samples_.push_back(int8_t(sample.q));
+  if (step_frame_ && frame.count == step_frame_) {
+    resampler_.quarter_step();
+    harness_.log.info("BOC: quarter-chip step in the advance of frame %llu", (unsigned long long)frame.count);
+  }
   AcqResampler::Output out = resampler_.step(frame.count, sample, capture_.config);
   if (recording_ && out.valid) outputs_.push_back(out);
-  AcqResampler::Output stepped = stepped_.step(frame.count, sample, capture_.config);
-  if (recording_ && stepped.valid) stepped_outputs_.push_back(stepped);
   next_frame_ = frame.count + 1;
+
+  // A capture ends on the last half-chip of a code period, so look for the step frame only there
+  if (boc_pending_ && !step_frame_ && out.valid && out.index == capture_.config.half_chips() - 1) find_step_frame();
+}
+
+// The step frame follows the first run's last capture by the replays of that capture
+void AcqBench::find_step_frame() {
+  std::vector<AcqCapture> first = acq_take_captures(search_.config, outputs_, command_frame_);
+  if (int(first.size()) != acq_run_captures(search_.config)) return;
+  step_frame_ = acq_boc_step_frame(search_.config, first.back().last);
+  harness_.log.info("BOC: first run's captures end at frame %llu, step frame %llu (%d replays)",
+                    (unsigned long long)first.back().last, (unsigned long long)step_frame_,
+                    acq_boc_step_replays(search_.config));
 }
 
 void AcqBench::write_capture_config() {
@@ -139,15 +153,14 @@ void AcqBench::write_search(const AcqSearch& search) {
   for (int k = 0; k < 7; k++) apb.write(0x54C + 4 * k, words[0x4C / 4 + k]);
 }
 
-// Where a reported capture frame lies on the model's time lines, to help explain a mismatch
+// Where a reported capture frame lies on the model's time line, to help explain a mismatch
 void AcqBench::report_line_position(uint64_t count) {
-  for (const auto* line : {&outputs_, &stepped_outputs_}) {
-    for (const AcqResampler::Output& out : *line) {
-      if (out.first_count != count) continue;
-      harness_.log.info("frame %llu opens an output sample of index %d on the %s line", (unsigned long long)count,
-                        out.index, line == &outputs_ ? "current" : "stepped");
-    }
+  for (const AcqResampler::Output& out : outputs_) {
+    if (out.first_count != count) continue;
+    harness_.log.info("frame %llu opens an output sample of index %d", (unsigned long long)count, out.index);
+    return;
   }
+  harness_.log.info("frame %llu opens no output sample of the model's time line", (unsigned long long)count);
 }
 
 uint64_t AcqBench::next_period_start(uint64_t frame) const {
@@ -177,9 +190,8 @@ void AcqBench::start(const AcqSearch& search, uint64_t done_at) {
     outputs.swap(kept);
   };
   prune(outputs_);
-  prune(stepped_outputs_);
   recording_ = true;
-  if (search.config.boc && !stepped_valid_) harness_.log.error("acquisition bench: one BOC search per test");
+  if (boc_pending_) harness_.log.error("acquisition bench: search started before the BOC search's second run");
 
   ApbResult result;
   if (done_at) {
@@ -201,6 +213,8 @@ void AcqBench::start(const AcqSearch& search, uint64_t done_at) {
   static Block timing;
   timing.set_frame0_cycle(harness_.frame0_cycle());
   command_frame_ = timing.front_end_frame(result.done_cycle);
+  boc_pending_ = search.config.boc;
+  step_frame_ = 0;
   harness_.log.info("search started at frame %llu (command frame %llu): L %d, %d bins, %d x %d periods, BOC %d, HO_EN %d",
                     (unsigned long long)start_frame_, (unsigned long long)command_frame_, search.config.code_len,
                     search.config.num_bins, search.config.coh_len, search.config.ncoh, search.config.boc,
@@ -267,7 +281,7 @@ void AcqBench::check(AcqOutcome& outcome) {
                     (unsigned long long)first[0].count, first[0].frac,
                     (unsigned long long)(first[0].count - command_frame_), first.size());
 
-  // Model search, and for BOC the second run on each capture it may have used
+  // Model search, and for BOC the second run on its own captures
   uint32_t design_run = (outcome.status >> 7) & 1;
   uint64_t c0 = apb.read(kCaptureCountLo);
   c0 |= uint64_t(apb.read(kCaptureCountHi)) << 32;
@@ -277,7 +291,9 @@ void AcqBench::check(AcqOutcome& outcome) {
     outcome.model = run0;
     outcome.captures = first;
     outcome.model_run = 0;
-    if (config.boc) check_boc_runs(outcome, run0, first.back().last, done_frame, design_run, c0);
+    outcome.runs = {run0};
+    outcome.run_captures = {first};
+    if (config.boc && !take_second_run(outcome, done_frame)) return;
     outcome.model_valid = true;
   } catch (const std::exception& error) {
     harness_.log.error("model search: %s", error.what());
@@ -318,60 +334,50 @@ void AcqBench::check(AcqOutcome& outcome) {
   if (handoff_expected && (outcome.status & (1u << 6))) check_handoff(outcome);
 }
 
-// The second run's capture follows the end of the first run, whose length the specification leaves free, so every
-// index-0 output sample of the stepped time line whose captures end before done is a candidate
-void AcqBench::check_boc_runs(AcqOutcome& outcome, const AcqResult& run0, uint64_t run0_last, uint64_t done_frame,
-                              uint32_t design_run, uint64_t design_count) {
+// Run 1 by the capture rules after the step frame, and the run the search keeps
+bool AcqBench::take_second_run(AcqOutcome& outcome, uint64_t done_frame) {
   const AcqConfig& config = search_.config;
-  struct Candidate {
-    std::vector<AcqCapture> captures;
-    AcqResult result;
-  };
-  std::vector<Candidate> candidates;
-  for (const AcqResampler::Output& out : stepped_outputs_) {
-    if (out.index != 0 || out.first_count <= run0_last) continue;
-    std::vector<AcqCapture> captures = acq_take_captures(config, stepped_outputs_, out.first_count);
-    if (int(captures.size()) != acq_run_captures(config) || captures.back().last > done_frame) break;
-    AcqResult result = acq_search_run(config, captures, &harness_.code_memory);
-    candidates.push_back({captures, result});
+  boc_pending_ = false;
+  if (!step_frame_ || step_frame_ >= done_frame) {
+    harness_.log.error("BOC: search done at frame %llu, before the step frame %llu", (unsigned long long)done_frame,
+                       (unsigned long long)step_frame_);
+    return false;
   }
-
-  // Swap the lines: the design's resampler keeps the quarter-chip step
-  std::swap(resampler_, stepped_);
-  std::swap(outputs_, stepped_outputs_);
-  stepped_valid_ = false;
-
-  uint32_t mag0 = run0.peaks.empty() ? 0 : run0.peaks[0].mag;
-  harness_.log.info("BOC: run 0 peak 0 N %u, %zu second-run captures possible before done", mag0, candidates.size());
-  if (candidates.empty()) {
-    harness_.log.error("BOC: no second-run capture fits between the first run's capture and done");
-    return;
-  }
-  int beating = 0;
-  for (const Candidate& candidate : candidates) {
-    uint32_t mag1 = candidate.result.peaks.empty() ? 0 : candidate.result.peaks[0].mag;
-    beating += mag1 > mag0;
-  }
-  if (design_run == 0) {
-    if (beating) {
-      harness_.log.error("BOC: the design kept run 0, but run 1 beats it on %d of %zu possible captures", beating,
-                         candidates.size());
+  std::vector<AcqCapture> second = acq_take_captures(config, outputs_, step_frame_ + 1);
+  if (int(second.size()) != acq_run_captures(config) || second.back().last > done_frame) {
+    uint64_t opens = 0;
+    for (const AcqResampler::Output& out : outputs_) {
+      if (out.index == 0 && out.first_count > step_frame_) {
+        opens = out.first_count;
+        break;
+      }
     }
-    return;
+    harness_.log.error("BOC: search done at frame %llu before the model's second run was captured (%zu of %d "
+                       "captures complete, the first opening at frame %llu after step frame %llu)",
+                       (unsigned long long)done_frame, second.size(), acq_run_captures(config),
+                       (unsigned long long)opens, (unsigned long long)step_frame_);
+    uint64_t count = harness_.apb.read(kCaptureCountLo) | uint64_t(harness_.apb.read(kCaptureCountHi)) << 32;
+    harness_.log.info("CAPTURE_COUNT %llu, STATUS.RUN %u", (unsigned long long)count, (outcome.status >> 7) & 1);
+    report_line_position(count);
+    return false;
   }
-  for (size_t k = 0; k < candidates.size(); k++) {
-    if (candidates[k].result.capture_count != design_count) continue;
-    uint32_t mag1 = candidates[k].result.peaks.empty() ? 0 : candidates[k].result.peaks[0].mag;
-    if (mag1 <= mag0) harness_.log.error("BOC: the design kept run 1 with N %u, run 0 has %u", mag1, mag0);
-    harness_.log.info("BOC: run 1 capture at frame %llu, possible capture %zu of %zu",
-                      (unsigned long long)candidates[k].captures[0].count, k + 1, candidates.size());
-    outcome.model = candidates[k].result;
-    outcome.captures = candidates[k].captures;
-    outcome.model_run = 1;
-    return;
+  AcqResult run1 = acq_search_run(config, second, &harness_.code_memory);
+  outcome.runs.push_back(run1);
+  outcome.run_captures.push_back(second);
+
+  // Log both runs, then keep the stronger
+  for (int run = 0; run < 2; run++) {
+    const AcqResult& result = outcome.runs[run];
+    const AcqCapture& capture = outcome.run_captures[run][0];
+    harness_.log.info("BOC: model run %d captured at frame %llu fraction 0x%08x, peak 0 N %u, floor %u", run,
+                      (unsigned long long)capture.count, capture.frac,
+                      result.peaks.empty() ? 0u : result.peaks[0].mag, result.floor);
   }
-  harness_.log.error("BOC: CAPTURE_COUNT %llu does not start a second-run capture of the model's stepped time line",
-                     (unsigned long long)design_count);
+  int kept = 0;
+  outcome.model = acq_pick_run(outcome.runs[0], outcome.runs[1], &kept);
+  outcome.model_run = kept;
+  outcome.captures = outcome.run_captures[kept];
+  return true;
 }
 
 void AcqBench::numpy_check(const AcqOutcome& outcome, const std::vector<uint8_t>& chips) {
@@ -401,7 +407,7 @@ void AcqBench::numpy_check(const AcqOutcome& outcome, const std::vector<uint8_t>
   std::fwrite(front_end_samples_.data(), 1, front_end_samples_.size(), samples);
   std::fclose(samples);
 
-  // Search settings, the kept run's captures and the result registers
+  // Search settings, each run's captures and model result, and the result registers
   FILE* params = std::fopen(params_path, "w");
   if (!params) {
     harness_.log.error("NumPy check: cannot write %s", params_path);
@@ -414,13 +420,23 @@ void AcqBench::numpy_check(const AcqOutcome& outcome, const std::vector<uint8_t>
   std::fprintf(params, "chips ");
   for (uint8_t chip : chips) std::fputc(chip ? '1' : '0', params);
   std::fprintf(params, "\n");
-  for (const AcqCapture& capture : outcome.captures) {
-    std::fprintf(params, "capture %llu %u\n", (unsigned long long)capture.count, capture.frac);
+  for (size_t run = 0; run < outcome.runs.size(); run++) {
+    for (const AcqCapture& capture : outcome.run_captures[run]) {
+      std::fprintf(params, "capture %zu %llu %u\n", run, (unsigned long long)capture.count, capture.frac);
+    }
+    const AcqResult& result = outcome.runs[run];
+    std::fprintf(params, "model %zu %d %u %llu %u\n", run, int(result.detect), result.floor,
+                 (unsigned long long)result.capture_count, result.capture_frac);
+    for (int k = 0; k < 4; k++) {
+      AcqPeak peak;
+      if (k < int(result.peaks.size())) peak = result.peaks[k];
+      std::fprintf(params, "model_peak %zu %u %d %d %u\n", run, peak.p, peak.b, peak.u, peak.mag);
+    }
   }
   uint32_t status = apb.read(kAcqStatus);
   uint64_t count = apb.read(kCaptureCountLo) | uint64_t(apb.read(kCaptureCountHi)) << 32;
-  std::fprintf(params, "result %u %u %llu %u\n", (status >> 4) & 1, apb.read(kNoiseFloor), (unsigned long long)count,
-               apb.read(kCaptureFrac));
+  std::fprintf(params, "result %u %u %llu %u %u\n", (status >> 4) & 1, apb.read(kNoiseFloor), (unsigned long long)count,
+               apb.read(kCaptureFrac), (status >> 7) & 1);
   for (int k = 0; k < 4; k++) {
     uint32_t pos = apb.read(kPeakBase + 0x10 * k);
     std::fprintf(params, "peak %u %u %d %u\n", pos & 0x7FFF, (pos >> 16) & 0x7F,

@@ -27,6 +27,9 @@ struct AcqOutcome {
   bool model_valid = false;
   int model_run = 0;
   std::vector<olt_model::AcqCapture> captures;  // the kept run's
+  // Every run of the search by the model, two for BOC
+  std::vector<olt_model::AcqResult> runs;
+  std::vector<std::vector<olt_model::AcqCapture>> run_captures;
   int channel = -1;
   olt_model::Descriptor descriptor;
   uint64_t done_cycle = 0;
@@ -68,22 +71,21 @@ class AcqBench {
   AcqSearch capture_;
   AcqSearch search_;
   olt_model::FrontEnd front_end_;
-  // The design's time line and the same line after one quarter-chip step
+  // The design's time line, which takes a BOC search's quarter-chip step at the step frame
   olt_model::AcqResampler resampler_;
-  olt_model::AcqResampler stepped_;
-  bool stepped_valid_ = true;
+  bool boc_pending_ = false;
+  uint64_t step_frame_ = 0;
   uint64_t next_frame_ = 0;
   bool recording_ = false;
   std::vector<olt_model::AcqResampler::Output> outputs_;
-  std::vector<olt_model::AcqResampler::Output> stepped_outputs_;
   std::vector<int8_t> front_end_samples_;
   uint64_t start_frame_ = 0;
   uint64_t command_frame_ = 0;
 
   void observe(const SampleSource::Frame& frame);
+  void find_step_frame();
   void report_line_position(uint64_t count);
-  void check_boc_runs(AcqOutcome& outcome, const olt_model::AcqResult& run0, uint64_t run0_last, uint64_t done_frame,
-                      uint32_t design_run, uint64_t design_count);
+  bool take_second_run(AcqOutcome& outcome, uint64_t done_frame);
   void check_handoff(AcqOutcome& outcome);
 };
 

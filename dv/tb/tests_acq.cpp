@@ -373,7 +373,7 @@ void test_capture_start(Harness& harness, const RunOptions& options) {
   }
 }
 
-// BOC search: the run a quarter chip later is compared with the model and NumPy
+// BOC search: both runs against the model and NumPy, each on the captures of the specification
 void test_boc(Harness& harness, const RunOptions& options) {
   // Odd seeds put the chip edges a quarter chip from run 0's output boundaries, so run 1 should win
   std::mt19937_64 rng(options.seed);
