@@ -75,7 +75,10 @@ def search(params, capture, captures, run):
         if index >= len(captures):
             sys.exit(f"acq_grid: capture {index} needed, {len(captures)} given")
         if index not in cache:
-            capture.check_alignment(captures[0], captures[index])
+            # Run 1's first capture can open right after the step frame with a fraction of RESAMPLE_RATE or more,
+            # so it is not checked against itself
+            if index or run == 0:
+                capture.check_alignment(captures[0], captures[index])
             cache[index] = capture.snapshot(captures[index][0], captures[index][1], cap_len)
         return cache[index]
 
@@ -135,14 +138,14 @@ def main():
                             params["code_len"])
     failures = 0
 
-    # Check that run 1 starts on the line one quarter-chip step after run 0
+    # Check that run 1 starts a whole code period after run 0 on the line stepped by 2^31
     if params["boc"]:
-        try:
-            capture.check_alignment(params["runs"][0][0], params["runs"][1][0], 1 << 31)
-            print("acq_grid: ok   run 1 captures a quarter chip after run 0", flush=True)
-        except AssertionError as error:
-            failures += 1
-            print(f"acq_grid: FAIL run 1 capture against run 0: {error}", flush=True)
+        (count0, frac0), (count1, frac1) = params["runs"][0][0], params["runs"][1][0]
+        total = frac0 + (count1 - count0) * params["resample"] + (1 << 31)
+        ok = total % model.TWO32 == frac1 and (total >> 32) % (2 * params["code_len"]) == 0
+        failures += not ok
+        print(f"acq_grid: {'ok  ' if ok else 'FAIL'} run 1 capture {count1}/{frac1} on run 0's line after the "
+              f"quarter-chip step", flush=True)
 
     # Search every run and compare it with the model's run
     results = []

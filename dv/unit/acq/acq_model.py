@@ -161,13 +161,12 @@ class Capture:
         sq = cum_q[ends] - cum_q[starts]
         return self.requantize(si), self.requantize(sq)
 
-    def check_alignment(self, first, other, step=0):
+    def check_alignment(self, first, other):
         """Two captures must start on resampled indices a whole code period apart."""
         count0, frac0 = first
         count1, frac1 = other
         assert frac0 < self.rate and frac1 < self.rate, "capture does not start an output"
-        # Add the resampler steps taken between the two captures
-        total = frac0 + (count1 - count0) * self.rate + step
+        total = frac0 + (count1 - count0) * self.rate
         assert total % TWO32 == frac1, "capture fraction disagrees with the model"
         assert (total >> 32) % self.two_l == 0, "captures are not a code period apart"
 
