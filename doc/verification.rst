@@ -1145,24 +1145,25 @@ with the design's capture path followed by the reference model. The
 testbench runs its own front end and resampler on the same samples from
 frame 0, so the capture path registers (``ACQ_CFG`` band and shift,
 ``PREWIPE_RATE``, ``RESAMPLE_RATE`` and ``ACQ_CODE_LEN``) are written before
-the time base is enabled and are not changed afterwards. A second resampler
-runs the same line with one quarter-chip step, for BOC searches. The
+the time base is enabled and are not changed afterwards. The
 testbench takes the completion cycle of ``CMD.START``, finds the first
 capture by the specification's rule, takes the later captures of a
 multi-capture dwell by the 4,096-frame rule, runs the model's search on them
 and compares ``CAPTURE_COUNT``, ``CAPTURE_FRAC``, the four peaks,
 ``NOISE_FLOOR``, ``DETECT`` and ``STATUS.RUN``. No capture frame is read
-from the design, with one exception. The specification leaves the length of
-a BOC search's first run free, so the testbench runs the model's second run
-on every capture of the stepped line that starts after the first run's last
-capture and ends before ``DONE``. When the design keeps run 0, every one of
-those runs must be weaker than run 0. When it keeps run 1, ``CAPTURE_COUNT``
-must start one of them, and the result must equal that run's, which must be
-stronger than run 0. ``acq_boc`` and ``acq_multi_dwell`` also write the
-front-end samples and the kept run's captures to a file, and
-``dv/tb/acq_grid.py`` computes the search again with NumPy FFT circular
-correlation (using the functions of the unit bench's ``acq_model.py``) and
-compares it with the result registers. For a hand-off
+from the design. For a BOC search the testbench's resampler takes the
+quarter-chip step in the advance of the step frame, which it counts from
+the frame that closed the first run's last capture by the specification's
+number of replays. The second run's captures start with the first index-0
+output sample after that frame. The model searches both runs, and the run
+with the larger refined peak 0 (run 0 on a tie) must match the result
+registers whole. ``acq_boc`` and ``acq_multi_dwell`` also write the
+front-end samples, each run's captures and the model's result for each run
+to a file. ``dv/tb/acq_grid.py`` then computes every run again with NumPy
+FFT circular correlation (using the functions of the unit bench's
+``acq_model.py``), checks that run 1 starts on the time line of run 0
+advanced by 2\ :sup:`31`, and compares each run with the model and the kept
+run with the result registers. For a hand-off
 it reads the chosen channel's descriptor back, takes the computation frame
 from ``START_COUNT`` minus 4,096, compares every word with the model's
 hand-off descriptor and starts the model's channel on it, so the channel's
