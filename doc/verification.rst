@@ -1232,16 +1232,17 @@ about an hour.
        placements (frames 3,407, 78,354 and 153,300) match the model.
    * - ``acq_boc``
      - BOC(1,1)-type search on a 511-chip code with the quarter-chip rerun:
-       kept run, peaks, floor and capture against the model (both runs) and
-       against NumPy. Odd seeds put the chip edges a quarter chip from run
+       both runs on the captures of the specification against the model and
+       NumPy, the quarter-chip offset of run 1, and the kept run against the
+       result registers. Odd seeds put the chip edges a quarter chip from run
        0's output boundaries, so run 1 is kept; even seeds keep run 0. A
        search without BOC follows and must capture on the stepped line.
      - CI
-     - Pass, seeds 1 and 2 (1,808,081 cycles each). Seed 1 kept run 1 (peak
-       0 magnitude 14,904 against 4,284 for run 0, refined to the half step
-       ``u`` = 1), seed 2 kept run 0 (12,819, stronger than all 9 possible
-       second runs). The following search matched the model on the stepped
-       line with both seeds.
+     - Pass, seeds 1 and 2 (``make test T=acq_boc``, 1,951,726 cycles each).
+       The step frame was 62,438 and run 1 captured at frame 63,937 with
+       both seeds. Seed 1 kept run 1 (peak 0 magnitude 13,864 against 4,924
+       for run 0), seed 2 kept run 0 (13,067 against 5,065). The following
+       search matched the model on the stepped line with both seeds.
    * - ``acq_multi_dwell``
      - Three 10-period coherent sums over two captures per (pass, bin), one
        bin, the refinement on five pairs of fresh captures, hand-off and first
