@@ -140,14 +140,14 @@ class Checker:
             self.failures += 1
 
 
-def expected_search(search, capture, captures, positions=None):
+def expected_search(search, capture, captures, positions=None, boc=False):
     """Grid, peaks, floor and refined peak 0 of the specification.
 
     positions gives the sample index of each capture's first frame when it differs from its
     count, as after a restart of the time base."""
     if positions is None:
         positions = captures
-    rep = model.replica(search.chips, False)
+    rep = model.replica(search.chips, boc)
     period_len = search.coh_len * search.two_l
     per_capture = 20480 // period_len
     multi = search.ncoh > per_capture
@@ -529,6 +529,63 @@ def test_511(binary, workdir):
     return chk.failures
 
 
+def boc_second_capture(search, first):
+    """First capture of run 1 by the step frame rule, from run 0's single capture."""
+    count0, frac0 = first
+    period_len = search.coh_len * search.two_l
+    cap_len = (20480 // period_len) * period_len
+    last = first_frame(search, first, cap_len)[0] - 1
+    replays = -(-search.two_l // CELLS) * search.num_bins + 2
+    step = last + replays * 4096
+
+    # Find the first index-0 output after the step frame, whose advance adds half an output sample
+    def opens(m, offset):
+        return count0 + max(0, -(-(m * model.TWO32 - offset - frac0) // search.resample))
+
+    m = max(0, search.two_l * ((step - count0) * search.resample // (search.two_l * model.TWO32) - 1))
+    while True:
+        frame = opens(m, 1 << 31)
+        if frame <= step:
+            frame = step + 1 if opens(m, 0) > step else frame
+        if frame > step:
+            break
+        m += search.two_l
+    frac = (frac0 + (frame - count0) * search.resample + (1 << 31)) % model.TWO32
+    return step, (frame, frac)
+
+
+def check_boc_runs(chk, search, path, captures, regs):
+    """Both runs against the model on the captures of the specification, and the kept run."""
+    step, second = boc_second_capture(search, captures[0])
+    print(f"[{search.name}] step frame {step}, run 1 capture expected at {second[0]}/{second[1]}",
+          flush=True)
+    if len(captures) > 1:
+        chk.check(captures[1] == second, f"run 1 capture {captures[1][0]}/{captures[1][1]} expected "
+                  f"{second[0]}/{second[1]}")
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    runs = []
+    for run, position in enumerate((captures[0], second)):
+        try:
+            peaks, floor, _, _ = expected_search(search, capture, [position], boc=True)
+        except (AssertionError, IndexError) as error:
+            chk.check(False, f"model cannot rebuild the capture of run {run} ({error!r})")
+            return
+        runs.append((peaks, floor, position))
+        print(f"[{search.name}] run {run}: peak 0 {peaks[0]}, floor {floor}", flush=True)
+    kept = 1 if runs[1][0][0]["mag"] > runs[0][0][0]["mag"] else 0
+    peaks, floor, (count, frac) = runs[kept]
+    got = peaks_from(regs)
+    for k in range(4):
+        chk.check(got[k] == peaks[k], f"peak {k} {got[k]} expected {peaks[k]}")
+    chk.check(regs[0x574] == floor, f"noise floor {regs[0x574]} expected {floor}")
+    got_count = regs[0x578] | (regs[0x57C] << 32)
+    chk.check(got_count == count and regs[0x580] == frac,
+              f"capture count {got_count}/{regs[0x580]} expected {count}/{frac}")
+    detect = peaks[0]["mag"] * 16 >= search.thresh * floor
+    chk.check(((regs[0x570] >> 4) & 1) == detect, f"detect {(regs[0x570] >> 4) & 1} expected {int(detect)}")
+    chk.check(((regs[0x570] >> 7) & 1) == kept, f"kept run {(regs[0x570] >> 7) & 1} expected {kept}")
+
+
 def test_boc(binary, workdir):
     """A BOC(1,1) search runs twice, a quarter chip apart, and keeps the stronger run."""
     chk = Checker("boc")
@@ -544,11 +601,8 @@ def test_boc(binary, workdir):
     chk.check(rc == 0, f"bench exit {rc}")
     regs, captures, _, _, _ = parse(log)
     chk.check(len(captures) == 2, f"two captures, one per run ({len(captures)})")
-    if len(captures) == 2:
-        capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
-        half = (captures[0][1] + (captures[1][0] - captures[0][0]) * search.resample) % model.TWO32
-        offset = (captures[1][1] - half) % model.TWO32
-        chk.check(offset == 1 << 31, f"second run a quarter chip later (offset {offset:#x})")
+    if captures and 0x570 in regs:
+        check_boc_runs(chk, search, path, captures, regs)
     rate = 0.511e6 * (1 + doppler / model.L1_HZ) / model.FS
     if 0x578 in regs:
         good, err, ferr = truth_check(chk, search, regs, code_phase, rate, doppler)
