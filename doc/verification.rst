@@ -1378,24 +1378,25 @@ with the design's capture path followed by the reference model. The
 testbench runs its own front end and resampler on the same samples from
 frame 0, so the capture path registers (``ACQ_CFG`` band and shift,
 ``PREWIPE_RATE``, ``RESAMPLE_RATE`` and ``ACQ_CODE_LEN``) are written before
-the time base is enabled and are not changed afterwards. A second resampler
-runs the same line with one quarter-chip step, for BOC searches. The
+the time base is enabled and are not changed afterwards. The
 testbench takes the completion cycle of ``CMD.START``, finds the first
 capture by the specification's rule, takes the later captures of a
 multi-capture dwell by the 4,096-frame rule, runs the model's search on them
 and compares ``CAPTURE_COUNT``, ``CAPTURE_FRAC``, the four peaks,
 ``NOISE_FLOOR``, ``DETECT`` and ``STATUS.RUN``. No capture frame is read
-from the design, with one exception. The specification leaves the length of
-a BOC search's first run free, so the testbench runs the model's second run
-on every capture of the stepped line that starts after the first run's last
-capture and ends before ``DONE``. When the design keeps run 0, every one of
-those runs must be weaker than run 0. When it keeps run 1, ``CAPTURE_COUNT``
-must start one of them, and the result must equal that run's, which must be
-stronger than run 0. ``acq_boc`` and ``acq_multi_dwell`` also write the
-front-end samples and the kept run's captures to a file, and
-``dv/tb/acq_grid.py`` computes the search again with NumPy FFT circular
-correlation (using the functions of the unit bench's ``acq_model.py``) and
-compares it with the result registers. For a hand-off
+from the design. For a BOC search the testbench's resampler takes the
+quarter-chip step in the advance of the step frame, which it counts from
+the frame that closed the first run's last capture by the specification's
+number of replays. The second run's captures start with the first index-0
+output sample after that frame. The model searches both runs, and the run
+with the larger refined peak 0 (run 0 on a tie) must match the result
+registers whole. ``acq_boc`` and ``acq_multi_dwell`` also write the
+front-end samples, each run's captures and the model's result for each run
+to a file. ``dv/tb/acq_grid.py`` then computes every run again with NumPy
+FFT circular correlation (using the functions of the unit bench's
+``acq_model.py``), checks that run 1 starts on the time line of run 0
+advanced by 2\ :sup:`31`, and compares each run with the model and the kept
+run with the result registers. For a hand-off
 it reads the chosen channel's descriptor back, takes the computation frame
 from ``START_COUNT`` minus 4,096, compares every word with the model's
 hand-off descriptor and starts the model's channel on it, so the channel's
@@ -1464,16 +1465,17 @@ about an hour.
        placements (frames 3,407, 78,354 and 153,300) match the model.
    * - ``acq_boc``
      - BOC(1,1)-type search on a 511-chip code with the quarter-chip rerun:
-       kept run, peaks, floor and capture against the model (both runs) and
-       against NumPy. Odd seeds put the chip edges a quarter chip from run
+       both runs on the captures of the specification against the model and
+       NumPy, the quarter-chip offset of run 1, and the kept run against the
+       result registers. Odd seeds put the chip edges a quarter chip from run
        0's output boundaries, so run 1 is kept; even seeds keep run 0. A
        search without BOC follows and must capture on the stepped line.
      - CI
-     - Pass, seeds 1 and 2 (1,808,081 cycles each). Seed 1 kept run 1 (peak
-       0 magnitude 14,904 against 4,284 for run 0, refined to the half step
-       ``u`` = 1), seed 2 kept run 0 (12,819, stronger than all 9 possible
-       second runs). The following search matched the model on the stepped
-       line with both seeds.
+     - Pass, seeds 1 and 2 (``make test T=acq_boc``, 1,951,726 cycles each).
+       The step frame was 62,438 and run 1 captured at frame 63,937 with
+       both seeds. Seed 1 kept run 1 (peak 0 magnitude 13,864 against 4,924
+       for run 0), seed 2 kept run 0 (13,067 against 5,065). The following
+       search matched the model on the stepped line with both seeds.
    * - ``acq_multi_dwell``
      - Three 10-period coherent sums over two captures per (pass, bin), one
        bin, the refinement on five pairs of fresh captures, hand-off and first
