@@ -2,6 +2,7 @@
 
 #include <unistd.h>
 
+#include <algorithm>
 #include <array>
 #include <cmath>
 #include <cstdio>
@@ -246,6 +247,7 @@ void test_notch_sections(Harness& harness, const RunOptions& options) {
 // Two CWs on one band: sections read together from this sample after the enable on, as the specification's
 // two-tone limits assume
 constexpr uint64_t kTwoToneSettle = 320000;
+constexpr uint32_t kTwoToneStart[2] = {0x066666, 0xF9999A};
 constexpr uint32_t kBlankHoldoff = 0x14;
 constexpr uint32_t kAidRatioL5 = 36472;
 constexpr double kCn0Tolerance = 3.0;
@@ -260,7 +262,13 @@ void read_two_tones(Harness& harness, const std::vector<int>& bands, uint64_t en
   for (int band : bands) std::printf("   band %d sec 0 (Hz)   band %d sec 1 (Hz)", band, band);
   std::printf("\n");
   for (int read = 0; read < 16; read++) {
-    harness.run_frames(enabled + kTwoToneSettle + 1000 * read - harness.current_frame());
+    // Run to the frame itself, because ring service inside run_frames adds its own cycles to the count
+    uint64_t frame = enabled + kTwoToneSettle + 1000 * read;
+    if (harness.current_frame() > frame) {
+      harness.log.error("reading %d due at frame %llu, already at %llu", read, (unsigned long long)frame,
+                        (unsigned long long)harness.current_frame());
+    }
+    harness.env.run_until([&] { return harness.current_frame() >= frame; }, 12 * (kTwoToneSettle + 1000 * 16));
     std::printf("%10llu", (unsigned long long)harness.current_frame());
     for (int band : bands) {
       uint32_t base = 0x300 + 0x100 * band;
@@ -304,11 +312,11 @@ void run_notch_response(Harness& harness, const char* path, const char* sections
   if (status != 0) harness.log.error("notch response check failed (exit status %d)", status);
 }
 
-void test_jammer_band1(Harness& harness, const RunOptions& options) {
+// Two CWs, pulses and three channels on band 1. The C/N0 check against truth is applied only when asked for.
+void run_jammer_band1(Harness& harness, const RunOptions& options, bool check_cn0) {
   const int band = 1;
   const uint32_t base = 0x300 + 0x100 * band;
   const int count = 3;
-  const double ms = 9.1;
 
   // CWs of amplitude 3 input steps in noise of 1.5 steps per component, as the specification's limits assume
   olt_model::GeneratorConfig config;
@@ -352,33 +360,46 @@ void test_jammer_band1(Harness& harness, const RunOptions& options) {
   for (int k = 0; k < count; k++) harness.load_memory_code(k, harness.generator.primary_code(sats[k]));
   harness.enable_time_base();
 
-  // Both sections start at 0 Hz and adapt together
+  // Both sections adapt together from +1 MHz and -1 MHz
   for (int k = 0; k < 2; k++) {
-    harness.write_front_end(band, kNotchPhase[k], 0);
+    harness.write_front_end(band, kNotchPhase[k], kTwoToneStart[k]);
     harness.write_front_end(band, kNotchStep[k], kStep);
   }
   for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchCtrl[k], 3u | kRhoShift << 8);
   harness.write_front_end(band, kBlankHoldoff, 4);
   harness.write_front_end(band, kBlankCtrl, 1u | 768u << 16);
   uint64_t enabled = harness.current_frame();
-  harness.log.info("both sections adapting from 0 Hz at frame %llu", (unsigned long long)enabled);
+  harness.log.info("sections adapting from %.0f Hz and %.0f Hz at frame %llu", phase_hz(kTwoToneStart[0]),
+                   phase_hz(kTwoToneStart[1]), (unsigned long long)enabled);
 
-  // Channels on band 1 with both loops in hardware
+  // Loops in hardware with 1 ms integrations. A window of eight dumps is needed because a window of four
+  // spreads the estimate by about 4 dB either way.
+  olt_model::LoopConfig loop = default_loop_config();
+  loop.aid_ratio = kAidRatioL5;
+  loop.lock_count = 4;
+  loop.cn0_window = 8;
+  const uint64_t period = kFramesPerMs;
+
+  // End after the first, short dump and one full C/N0 window of counted dumps, with 0.1 ms for the last
+  // update and its record
+  LockWindows windows = lock_windows(loop);
+  const int counted = std::max(windows.phase, windows.code);
+  const uint64_t frames = uint64_t(1 + counted) * period + period / 10;
+
+  // Place the epoch half a dump before the window can complete. It then follows at least counted - 1 dumps
+  // after the first, three more than phase lock needs.
   uint64_t start = harness.current_frame() + 2000;
-  uint64_t frames = uint64_t(ms * kFramesPerMs);
-  uint64_t epoch = start + frames * 9 / 10;
+  uint64_t epoch = start + uint64_t(1 + counted) * period - period / 2;
+  if (counted - 1 < windows.phase + 3) harness.log.error("the epoch leaves too few counted dumps for phase lock");
   harness.set_epoch(epoch, 400000);
+  harness.log.info("channels from frame %llu to %llu, epoch at %llu, %d counted dumps for code lock",
+                   (unsigned long long)start, (unsigned long long)(start + frames), (unsigned long long)epoch,
+                   counted);
   for (int k = 0; k < count; k++) {
     Descriptor desc = harness.generator.descriptor_for(sats[k], start, k);
     desc.start.start_at_count = true;
     desc.update.int_len = 1;
-    desc.update.loop = default_loop_config();
-    desc.update.loop.aid_ratio = kAidRatioL5;
-    desc.update.loop.lock_count = 4;
-
-    // One window of eight dumps completes within the run; a window of four spreads the estimate by about
-    // 4 dB either way
-    desc.update.loop.cn0_window = 8;
+    desc.update.loop = loop;
     harness.write_descriptor(k, desc);
     expect_true(harness, harness.go(k), "go refused");
   }
@@ -394,7 +415,7 @@ void test_jammer_band1(Harness& harness, const RunOptions& options) {
   // Sixteen readings of both sections from the settling time on
   read_two_tones(harness, {band}, enabled, {{{{0.0, 0.0}}, {{tone_hz[0], tone_hz[1]}}}}, reads);
   std::fclose(reads);
-  harness.run_frames(start + frames - harness.current_frame());
+  if (harness.current_frame() < start + frames) harness.run_frames(start + frames - harness.current_frame());
 
   // Freeze both sections and the blank counter, then compare them with the model
   for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchCtrl[k], 1u | kRhoShift << 8);
@@ -445,8 +466,8 @@ void test_jammer_band1(Harness& harness, const RunOptions& options) {
                                     lock.c_str(), entry.cn0);
     }
 
-    // Code lock and C/N0 within 3 dB of truth from the first full window on
-    std::string windows;
+    // Code lock from the first full window on, and C/N0 within 3 dB of truth where asked for
+    std::string estimates;
     int last_windows = 0;
     for (size_t i = 0; i < steps.size(); i++) {
       if (steps[i].windows == 0) continue;
@@ -459,23 +480,29 @@ void test_jammer_band1(Harness& harness, const RunOptions& options) {
       double estimate = dumps[i].cn0 / 256.0;
       char text[16];
       std::snprintf(text, sizeof text, " %.1f", estimate);
-      windows += text;
-      if (std::fabs(estimate - sat.cn0_dbhz) > kCn0Tolerance) {
+      estimates += text;
+      if (check_cn0 && std::fabs(estimate - sat.cn0_dbhz) > kCn0Tolerance) {
         harness.log.error("channel %d: C/N0 %.1f dB-Hz in the window ending at %llu, truth %.1f dB-Hz", k, estimate,
                           (unsigned long long)dumps[i].count, sat.cn0_dbhz);
       }
     }
     if (last_windows == 0) harness.log.error("channel %d: no C/N0 window completed", k);
     std::printf("%4d %6.1f %11.4f %9.3f %5s%s\n", k, sat.cn0_dbhz, code_error, carrier_error, lock.c_str(),
-                windows.c_str());
+                estimates.c_str());
   }
   std::printf("%llu dump records matched\n", (unsigned long long)harness.dump_matches);
-  if (harness.dump_matches < uint64_t(count) * uint64_t(ms - 1)) harness.log.error("too few dump records matched");
+  if (harness.dump_matches < uint64_t(count) * uint64_t(1 + counted)) {
+    harness.log.error("too few dump records matched");
+  }
 
   // Each section on a different tone and the cascade's depth at both, computed by SciPy
   run_notch_response(harness, path, "1:0,1:1");
   std::remove(path);
 }
+
+void test_jammer_band1(Harness& harness, const RunOptions& options) { run_jammer_band1(harness, options, false); }
+
+void test_jammer_cn0(Harness& harness, const RunOptions& options) { run_jammer_band1(harness, options, true); }
 
 // Two CWs 6 dB apart on each band at the ends of the specification's two-tone limits: the stronger above and
 // 6 MHz away on band 0, the stronger below and 1 MHz away on band 1
@@ -503,9 +530,12 @@ void test_notch_two_tone(Harness& harness, const RunOptions& options) {
   bring_up(harness, false);
   harness.enable_time_base();
 
-  // Both sections of both bands adapt from 0 Hz
+  // Both sections of both bands adapt from +1 MHz and -1 MHz
   for (int band = 0; band < 2; band++) {
-    for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchStep[k], kStep);
+    for (int k = 0; k < 2; k++) {
+      harness.write_front_end(band, kNotchPhase[k], kTwoToneStart[k]);
+      harness.write_front_end(band, kNotchStep[k], kStep);
+    }
   }
   for (int band = 0; band < 2; band++) {
     for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchCtrl[k], 3u | kRhoShift << 8);
@@ -635,6 +665,8 @@ void register_frontend_tests(std::vector<TestCase>& tests) {
                    "both notch sections on both bands, SciPy response check and frozen state against the model"});
   tests.push_back({"top_jammer_band1", 5500000, test_jammer_band1,
                    "two CWs, pulses and tracking on band 1, both notch sections adapting, against SciPy and the model"});
+  tests.push_back({"top_jammer_cn0", 5500000, test_jammer_cn0,
+                   "band-1 jammer scenario with every C/N0 window within 3 dB of the generator's"});
   tests.push_back({"top_notch_two_tone", 4500000, test_notch_two_tone,
                    "two CWs 6 dB apart on each band, both sections adapting, against SciPy and the model"});
   tests.push_back({"top_strobe_doubled", 2000000, test_strobe_doubled,
