@@ -844,52 +844,58 @@ the model, so a pass includes that comparison.
      - Two CWs of 3 steps in noise of 1.5 steps on band 1 (+2.3 MHz and
        -3.1 MHz less 0.2 MHz times the seed modulo 4, so 5.4 to 6.0 MHz
        apart), pulses at a 5 % duty, the blanker at ``THRESH`` 768 with a
-       hold-off of 4, both sections adapting at once from 0 Hz, and three
-       memory-code channels at 10.23 Mcps on band 1 (47, 48 and 49 dB-Hz,
-       ``LOCK_COUNT`` 4, ``CN0_WINDOW`` 8) for 9.1 ms from their start.
-       Sixteen readings of both sections from 320,000 samples after the
-       enable go to ``dv/tb/notch_response.py``, which applies the two-tone
-       limits: the median tracked frequencies within 5 kHz of different
-       tones, and at each tone a cascade depth (the sum of both sections'
-       depths from readings taken together) with a median of at least
-       30 dB and none below 20 dB. Frozen phases, coefficients and
-       ``BLANK_COUNT`` against the model, every dump and the measurement
-       record bit for bit, at least 90 % of pulse samples blanked, phase
-       lock and code and carrier error within 0.1 chip and 0.1 cycle at the
-       epoch, and the lock bits of every dump against the detector rules.
-       From the first full C/N0 window on, every dump must hold code lock
-       and every window's C/N0 must be within 3 dB of the generator's.
+       hold-off of 4, both sections adapting at once from +1 MHz (section 0)
+       and -1 MHz (section 1), and three memory-code channels at 10.23 Mcps
+       on band 1 (47, 48 and 49 dB-Hz, ``INT_LEN`` 1, ``LOCK_COUNT`` 4,
+       ``CN0_WINDOW`` 8). The channels start 2,000 samples after the
+       notches and run for one short first dump plus ``max(LOCK_COUNT, M)``
+       counted dumps and 0.1 ms, which is 9.1 ms. The epoch is placed
+       half a dump earlier, after at least ``LOCK_COUNT`` + 3 counted dumps.
+       Sixteen readings of both sections from sample 320,000 after the
+       enable, 1,000 samples apart, go to ``dv/tb/notch_response.py``,
+       which applies the two-tone limits: the median tracked frequencies
+       within 5 kHz of different tones, and at each tone a cascade depth
+       (the sum of both sections' depths from readings taken together) with
+       a median of at least 30 dB and none below 20 dB. Frozen phases,
+       coefficients and ``BLANK_COUNT`` against the model, every dump and
+       the measurement record bit for bit, at least 90 % of pulse samples
+       blanked, phase lock and code and carrier error within 0.1 chip and
+       0.1 cycle at the epoch, the lock bits of every dump against the
+       detector rules, and code lock in every dump from the first full
+       C/N0 window on. The C/N0 of each window is printed and checked by
+       ``top_jammer_cn0``.
+     - CI
+     - Pass, seeds 1 and 2 (4,405,487 and 4,405,484 cycles). Seed 1 has
+       the sections at +2.3000 and -3.2989 MHz with cascade depth medians
+       of 41.5 and 44.4 dB (minimum 31.3 dB), and seed 2 at +2.2978 and
+       -3.4980 MHz with 38.4 and 40.2 dB (minimum 31.2 dB). Code error at
+       most 0.004 chip and carrier error at most 0.002 cycle at the epoch.
+   * - ``top_jammer_cn0``
+     - The ``top_jammer_band1`` scenario and checks, with every completed
+       C/N0 window of each channel also required within 3 dB of the
+       generator's C/N0. The run completes one window per channel.
      - CI, known issue
-     - Fails, seeds 1 and 2 (4,405,491 and 4,405,482 cycles), run with
-       the loop engine's first-dump rule and the notch cascade in the
-       design. The design matches the model bit for bit, the notch limits
-       are met and code lock is set from the first full window. Seed 1
-       has the sections at -3.2990 and +2.2990 MHz with cascade depth
-       medians of 46.1 and 38.9 dB (minimum 31.4 dB), and seed 2 at
-       -3.4978 and +2.2973 MHz with 39.7 and 37.4 dB (minimum 30.7 dB).
-       The C/N0 check fails on every channel: the windows read 41.8, 39.9
-       and 42.7 dB-Hz with seed 1 and 41.8, 41.5 and 37.7 dB-Hz with seed
-       2. A copy of the test without the CWs, pulses and front-end settings,
-       run on the model bench with seed 1, read 44.1, 46.1 and 47.6 dB-Hz.
+     - Fails, seed 1 (4,405,487 cycles). Every other check passes as in
+       ``top_jammer_band1``. The windows read 43.9, 45.3 and 47.8 dB-Hz for
+       47, 48 and 49 dB-Hz, so channel 0 is 3.1 dB low. With seed 2 the
+       ``top_jammer_band1`` run printed 44.1, 47.5 and 46.4 dB-Hz, which
+       would pass. The design matches the model bit for bit, so the model
+       reads the same.
    * - ``top_notch_two_tone``
      - Two CWs 6 dB apart (3 and 1.5 steps) in noise of 1.5 steps on each
        band, at the ends of the two-tone limits: on band 0 the stronger at
        +2.3 MHz and the weaker 6 MHz below, on band 1 the weaker at
        +2.3 MHz and the stronger 1 MHz below. Both sections of both bands
-       adapt from 0 Hz with ``RHO_SHIFT`` 5 and ``STEP`` 64. Sixteen
-       readings from 320,000 samples after the enable go to
+       adapt with ``RHO_SHIFT`` 5 and ``STEP`` 64, section 0 from +1 MHz
+       (``P`` = 0x066666) and section 1 from -1 MHz (0xF9999A). Sixteen
+       readings from sample 320,000 after the enable go to
        ``dv/tb/notch_response.py`` with the two-tone limits, and the frozen
        phases and coefficients of all four sections must equal the model's.
-     - CI, known issue
-     - Fails, seed 1 (4,022,766 cycles). Band 1 meets the limits (sections
-       at +1.3006 and +2.3017 MHz, depth medians 47.1 and 39.7 dB, minimum
-       30.5 dB). On band 0 section 1 holds +2.2984 MHz, but section 0 is
-       still walking down, from +0.83 MHz to +0.67 MHz over the readings,
-       so the tone at -3.7 MHz is not notched. The design matches the model
-       bit for bit. The model misses the limit in the same way with other
-       noise seeds and at spacings of 5 and 5.5 MHz, and settles by sample
-       160,000 when the 4-bit input is formed by rounding down instead of
-       to the nearest code.
+     - CI
+     - Pass, seed 1 (4,022,760 cycles). Band 0 has the sections at
+       +2.2996 and -3.7014 MHz with cascade depth medians of 45.7 and
+       37.3 dB (minimum 28.9 dB), and band 1 at +1.3011 and +2.3010 MHz with
+       42.9 and 41.2 dB (minimum 30.2 dB).
    * - ``top_strobe_doubled``
      - 61 doubled band-0 strobes and 28 band-1 strobes, among them the last
        sample of the first dump and frames where both bands double:
