@@ -17,10 +17,14 @@ array set io_latency {
   default,BC 150
 }
 
-# Mean insertion delay of the routed tree of each unit under make pnr (signoff.txt)
+# Mean insertion delay of each unit's own tree, from the sign-off summary of make pnr. The
+# olt_codemem entry is its tree after global routing, timed with placement parasitics, because
+# its first layout stopped in the detailed route.
 array set io_latency {
   olt_regs,WC 81
   olt_regs,BC 43
+  olt_codemem,WC 412
+  olt_codemem,BC 299
 }
 set io_corner BC
 if {[info exists ::env(OLT_IO_CORNER)]} {

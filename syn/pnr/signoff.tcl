@@ -59,16 +59,20 @@ if {$unrouted != 0 || $routed == 0} {
 }
 
 # Count the clock pins of every register and macro
-set sink_count [llength [all_registers -clock_pins]]
+set sink_names [dict create]
+foreach pin [all_registers -clock_pins] {
+  dict set sink_names [get_full_name $pin] 1
+}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
     foreach pin [get_pins -quiet [$inst getName]/*] {
       if {[get_property $pin is_register_clock]} {
-        incr sink_count
+        dict set sink_names [get_full_name $pin] 1
       }
     }
   }
 }
+set sink_count [dict size $sink_names]
 
 # Read the propagated clock arrival at every register and macro clock pin of one corner. The
 # capture clock path of each hold check ends at such a pin, so every sink with a timed input
