@@ -482,7 +482,7 @@ constraint file (``syn/pnr/constraint.sdc``). The run is not part of CI. You
 start it with::
 
    make pnr
-   make pnr PNR_UNITS=olt_dma PNR_OUT=build/pnr
+   make pnr PNR_UNITS=olt_dma PNR_OUT=build/pnr PNR_CORES=3
 
 ``PNR_UNITS`` holds the units that are laid out whole, by default the five
 below 40,000 cells: ``olt_regs``, ``olt_time``, ``olt_dfe``, ``olt_codemem``
@@ -493,15 +493,46 @@ slow (WC) and fast (BC) corners. ``PNR_CORES`` sets its threads (2 by
 default). The flow's log is ``$(PNR_OUT)/<unit>.log`` and its reports are in
 ``$(PNR_OUT)/reports/asap7/<unit>/base``.
 
-``syn/pnr/signoff.tcl`` then loads the routed unit with its extracted
-parasitics and writes ``signoff.txt`` next to the flow's reports. It counts
-the router's DRC violations and the routed and unrouted signal nets, and it
-reports the worst setup and hold slack and the violating endpoints at each
-corner. ``make pnr`` fails when the summary is missing or shows a DRC
-violation, an unrouted net or a negative slack.
-
 The units above 40,000 cells (``olt_ctx`` with its lanes, ``olt_loop`` and
-``olt_acq``) have no reduced-size configuration yet and are not in the list.
+``olt_acq``) are not in the default list.
+
+Port timing in layout
+~~~~~~~~~~~~~~~~~~~~~
+
+Every port of a unit connects to a flop of a neighbouring unit, and the
+neighbours sit on the same balanced clock tree as the unit. A neighbour's
+flop therefore sees the unit's own clock insertion delay, which roughly
+halves from the slow to the fast corner. The virtual clock ``clk_io``
+carries that delay as its source latency, so port hold is checked against
+the edge that a neighbour actually sees and not against an ideal one.
+
+One constraint file cannot give a clock a latency per corner.
+``constraint.sdc`` therefore holds a table of each unit's mean insertion
+delay at WC and at BC, and applies the entry of the corner named by the
+environment variable ``OLT_IO_CORNER`` (BC when it is not set). The flow
+repairs both corners against that one value. A unit without an entry takes
+300 ps (WC) and 150 ps (BC). Once a unit has been laid out, its measured
+delays go into the table, so that later runs repair against its own tree.
+
+Sign-off times each corner with its own value. ``syn/pnr/signoff.tcl``
+loads the routed unit with its extracted parasitics and, for each corner:
+
+1. reads the propagated clock arrival at every register and macro clock pin
+   that captures a hold check (the late arrival of that corner),
+2. writes their mean, minimum and maximum,
+3. sets the source latency of ``clk_io`` to the mean,
+4. reports the worst setup and hold slack of that corner alone and counts
+   its violating endpoints.
+
+It also counts the router's DRC violations (``5_route_drc.rpt``) and the
+routed and unrouted signal nets, and writes everything to ``signoff.txt``
+next to the flow's reports, with the worst paths in
+``signoff_<corner>_setup.rpt`` and ``signoff_<corner>_hold.rpt`` and
+``report_clock_latency`` in ``signoff_<corner>_latency.rpt``. ``make pnr``
+fails when the summary is missing or does not end in ``result pass``. The
+script writes ``result fail`` on a missing DRC report or ``clk_io``, a
+corner without a measured clock sink or timed path, an unparsable figure, a
+DRC violation, an unrouted net or a negative slack.
 
 .. list-table:: Settings of the layout
    :header-rows: 1
@@ -510,112 +541,134 @@ The units above 40,000 cells (``olt_ctx`` with its lanes, ``olt_loop`` and
    * - Setting
      - Reason
    * - Core clock ``clk`` of 2,083 ps with 20 ps of uncertainty
-     - The 480 MHz core clock.
-   * - Virtual clock ``clk_io`` with a source latency of 300 ps
-     - Ports are timed against flops of the neighbouring units on the same
-       clock tree. The latency is a unit tree's insertion delay at the slow
-       corner, so that hold is not fixed against an ideal edge that no
-       neighbour sees. It applies at the fast corner as well (see below).
-   * - Input and output delays of a third of the period (maximum) and 30 ps
-       (minimum), and a 2 fF load on every output
+     - The 480 MHz core clock. ``clk_io`` has the same uncertainty, so every
+       path, port or internal, is checked with 20 ps.
+   * - Virtual clock ``clk_io`` with the unit's own insertion delay as
+       source latency
+     - The neighbouring flops sit on the same balanced tree (see above).
+   * - Input and output delays of a third of the period (maximum) and
+       30 ps (minimum), and a 2 fF load on every output
      - Ports are registered on both sides. The minimum is the
        clock-to-output delay of a neighbouring flop less its hold time.
-   * - 70 ps of hold uncertainty from ``clk`` to ``clk_io``
-     - The capture clock of an output is modelled, so only the unit's own
-       tree moves when it is routed. In a first run the detailed route
-       shortened it by about 40 ps at the fast corner after the last hold
-       repair.
    * - ``HOLD_SLACK_MARGIN`` of 20 ps
-     - Hold is repaired after clock tree synthesis and after global routing,
-       and not after the detailed route, which cost internal paths up to
-       9 ps in the first run. In that routed unit 175 internal endpoints had
-       less than 20 ps of hold slack at the fast corner and 2,991 less than
-       80 ps, so a wider margin costs far more buffers.
+     - A margin of the repair only, not of the sign-off. Hold is repaired
+       after clock tree synthesis and after global routing, and not after
+       the detailed route, which moved internal hold slack by up to 9 ps in
+       an earlier run.
+   * - ``CORE_UTILIZATION`` of 20 % for ``olt_regs`` (40 % for the others)
+     - Its 826 ports need a longer die edge than its 968 cells give.
+   * - ``SYNTH_MEMORY_MAX_BITS`` of 7,680 for ``olt_dfe`` (4,096 for the
+       others)
+     - Yosys infers the constant notch sine tables as four 512 x 15
+       read-only memories before it maps them to logic. The flow's limit is
+       meant for stores.
 
-There is no timing exception. Unlike ``make synth``, the layout builds the
-reset tree and checks recovery and removal from ``rst_ni``.
+There is no timing exception: no false path, no multicycle path and no
+case analysis. Unlike ``make synth``, the layout builds the reset tree and
+checks recovery and removal from ``rst_ni``, which is timed as an input.
 
-.. list-table:: ``olt_dma``, ``make pnr PNR_UNITS=olt_dma``
+Layout results
+~~~~~~~~~~~~~~
+
+Every figure below was measured by ``make pnr PNR_UNITS=<unit>
+PNR_OUT=build/pnr PNR_CORES=3`` on the present RTL, on a shared machine with
+a load average between 20 and 30. Instances exclude fill and tap cells.
+Insertion delays are the mean, minimum and maximum over the clock sinks.
+The run time is the sum of the flow's steps and the memory the peak of the
+largest step.
+
+.. list-table:: ``olt_regs``, first attempt, ``make pnr PNR_UNITS=olt_regs PNR_OUT=build/pnr PNR_CORES=3``
    :header-rows: 1
    :widths: 50 50
 
    * - Figure
      - Result
-   * - Instances (one ``fakeram7_256x256`` macro)
-     - 20,610, of which 3,702 timing-repair buffers (1,511 hold buffers
-       after clock tree synthesis, 268 after global routing)
+   * - Table entry used by the repair
+     - Default (BC, 150 ps)
+   * - Instances (of them timing-repair buffers, and hold buffers after
+       clock tree synthesis)
+     - 1,593 (841, 181)
    * - Core area and utilization
-     - 12,398 um\ :sup:`2`, 43 %
+     - 620 um\ :sup:`2`, 26 %
    * - Router DRC violations
      - 0
    * - Signal nets routed, unrouted
-     - 20,742, 0
-   * - Setup, worst slack, slow and fast corner
-     - +394.85 ps and +773.45 ps, no violating endpoint
-   * - Hold, worst slack, slow corner
-     - +64.91 ps, no violating endpoint
-   * - Hold, worst slack, fast corner
-     - -20.09 ps on 133 output ports (``m_axi_awvalid_o`` worst)
+     - 1,937, 0
+   * - Insertion delay, WC and BC
+     - 81.43 ps (79.61 to 82.88), 42.52 ps (41.26 to 43.67), 69 sinks
+   * - Setup, worst slack, WC and BC
+     - +222.64 ps and +471.16 ps, no violating endpoint
+   * - Hold, worst slack, WC and BC
+     - +19.91 ps and +8.23 ps, no violating endpoint
    * - Run time and peak memory
-     - 63 minutes on 2 threads, 7.4 GB (detailed route)
+     - 25 minutes on 3 threads, 1.6 GB (detailed route)
+   * - Sign-off
+     - Pass
 
-The unit fails ``make pnr`` on fast-corner hold at its outputs. The repair
-after global routing left every output at +20 ps against the 70 ps hold
-uncertainty, and the detailed route took about 40 ps of it again. The extra
-uncertainty applies at sign-off as well as during the repair, so it moves the
-target rather than adding headroom. The same routed unit, timed against
-``syn/pnr/constraint.sdc`` without the two ``clk`` to ``clk_io`` uncertainty
-lines, has no violating endpoint at either corner and a worst fast-corner
-hold slack of +3.26 ps. That check was run by hand and is not part of the
-target.
+``olt_codemem`` and ``olt_time`` were laid out once each and did not reach
+sign-off in the time available, so ``make pnr`` did not pass for them. The
+detailed route of ``olt_codemem`` (a core of 68,464 um\ :sup:`2` at 40 %
+for its eight ``fakeram7_2048x39`` macros) took 55 minutes and up to 7.4 GB
+for its first iteration, which ended with 919 violations, and was stopped
+in the second. ``olt_time`` was stopped during the detailed route as well.
+Their clock trees after global routing were timed with
+``syn/pnr/signoff.tcl`` on ``5_1_grt.odb`` with placement parasitics in
+place of the extracted ones. These figures are not sign-off results.
 
-The other four small units were laid out once each with the same files,
-with ``make pnr PNR_UNITS=<unit>``. ``olt_regs`` gets a core utilization of
-20 % instead of 40 %, because its 826 ports need a longer die edge than its
-968 cells give, and ``olt_dfe`` a memory limit of 7,680 bits, because Yosys
-infers its constant notch sine tables as four 512 x 15 read-only memories
-before it maps them to logic.
-
-.. list-table:: The other small units, first attempt each
+.. list-table:: After global routing, first attempt, placement parasitics
    :header-rows: 1
-   :widths: 16 20 32 32
+   :widths: 34 33 33
 
-   * - Unit
-     - Routing
-     - Setup, slow and fast corner
-     - Hold, slow and fast corner
-   * - ``olt_dfe``
-     - 26,390 nets, 0 DRC
-     - +271.63 ps, +720.32 ps
-     - +59.89 ps, -11.83 ps on 40 outputs
-   * - ``olt_codemem``
-     - 3,795 nets, 0 DRC
-     - +562.13 ps, +871.60 ps
-     - +69.70 ps, -57.43 ps on 376 endpoints (lane response outputs, and a
-       macro data pin at -0.24 ps)
-   * - ``olt_regs``
-     - Not reached
-     - Not reached
-     - Clock tree synthesis stops at the resizer's buffer limit with
-       329 hold buffers and -126 ps left on the outputs
-   * - ``olt_time``
-     - Not reached
-     - Not reached
-     - Clock tree synthesis stops at the resizer's buffer limit with
-       2,281 hold buffers
+   * - Figure
+     - ``olt_codemem``
+     - ``olt_time``
+   * - Core area and utilization
+     - 68,464 um\ :sup:`2`, 40 %
+     - 3,376 um\ :sup:`2`, 44 %
+   * - Hold buffers after clock tree synthesis and global routing
+     - 1,097 and 4
+     - 215 and 48
+   * - Insertion delay, WC
+     - 411.89 ps (359.73 to 495.41), 360 sinks
+     - 168.56 ps (159.52 to 179.14), 1,386 sinks
+   * - Insertion delay, BC
+     - 299.22 ps (254.31 to 369.73)
+     - 108.14 ps (100.10 to 118.33)
+   * - Setup, worst slack, WC and BC
+     - +220.23 ps and +818.46 ps
+     - +26.29 ps and +365.21 ps
+   * - Hold, worst slack, WC and BC
+     - +72.45 ps and +19.79 ps
+     - +41.80 ps and +20.01 ps
 
-Every miss is output hold at the fast corner, where the neighbour clock's
-300 ps latency and the extra 50 ps of output hold uncertainty meet a unit
-tree of 150 to 170 ps. ``olt_dfe`` was laid out from the RTL before the
-requantizer's reset thresholds changed.
+No endpoint of either unit violated at that stage. The worst setup path of
+``olt_time`` is the combinational register read from ``csr_req_i`` to
+``csr_rsp_o``, which gets a third of the cycle from the ports on both sides.
+The measured trees of ``olt_regs`` and ``olt_codemem`` are in the table of
+``constraint.sdc``. ``olt_time`` has no entry yet because its tree was not
+routed.
 
-The fixed latency of ``clk_io`` makes input hold at the fast corner
-optimistic, because a routed unit tree there measured about 130 to 150 ps
-and not 300 ps. A latency range of 100 ps (early) to 300 ps (late) would
-cover both corners. With it the hold repair after clock tree synthesis found
-1,815 failing endpoints, most of them the wide record inputs of ``olt_dma``
-and the reset, and stopped at the resizer's buffer limit (3,773 buffers), so
-the range is not used.
+``olt_dfe`` and ``olt_dma`` were not laid out with the present port model.
+Only one of them can run at a time, because ``olt_dma`` took 7.4 GB in its
+detailed route, and the macro placement of ``olt_dma`` (one
+``fakeram7_256x256``) ran for 33 minutes without finishing before it was
+stopped. Their earlier layouts, against the previous port model, failed
+only on fast-corner output hold.
+
+Known weaknesses of the method:
+
+* The repair sees one latency for ``clk_io`` at both corners. At WC it
+  takes the BC entry, so input hold is repaired against an edge earlier
+  than the real one by the difference of the two entries, which can add
+  hold buffers, and output hold at WC is checked against the right edge at
+  sign-off only.
+* The latency is the mean over the sinks. The spread of a tree (136 ps
+  for ``olt_codemem`` at WC) is not added to the port paths.
+* Each neighbour's tree is taken to equal the unit's own. In the full
+  design the units share one tree, whose insertion delay is not known
+  until the whole block is laid out.
+* The last hold repair comes before the detailed route, so the 20 ps
+  margin can shrink in the route (``olt_regs`` ended at +8.23 ps at BC).
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
