@@ -529,7 +529,7 @@ routed and unrouted signal nets, and writes everything to ``signoff.txt``
 next to the flow's reports, with the worst paths in
 ``signoff_<corner>_setup.rpt`` and ``signoff_<corner>_hold.rpt`` and
 ``report_clock_latency`` in ``signoff_<corner>_latency.rpt``. ``make pnr``
-fails when the summary is missing or does not end in ``result pass``. The
+fails when the summary is missing or lacks the line ``result pass``. The
 script writes ``result fail`` on a missing DRC report or ``clk_io``, a
 corner without a measured clock sink or timed path, an unparsable figure, a
 DRC violation, an unrouted net or a negative slack.
