@@ -577,32 +577,54 @@ Insertion delays are the mean, minimum and maximum over the clock sinks.
 The run time is the sum of the flow's steps and the memory the peak of the
 largest step.
 
-.. list-table:: ``olt_regs``, first attempt, ``make pnr PNR_UNITS=olt_regs PNR_OUT=build/pnr PNR_CORES=3``
+``olt_regs`` passed both attempts. The second ran with its own table
+entry, so the repair saw its real fast-corner tree.
+
+.. list-table:: ``olt_regs``, ``make pnr PNR_UNITS=olt_regs PNR_CORES=3`` (first attempt ``PNR_OUT=build/pnr``, second ``PNR_OUT=build/pnr2``)
    :header-rows: 1
-   :widths: 50 50
+   :widths: 36 32 32
 
    * - Figure
-     - Result
+     - First attempt
+     - Second attempt
    * - Table entry used by the repair
-     - Default (BC, 150 ps)
-   * - Instances (of them timing-repair buffers, and hold buffers after
-       clock tree synthesis)
-     - 1,593 (841, 181)
+     - Default, BC 150 ps
+     - ``olt_regs``, BC 43 ps
+   * - Instances (timing-repair buffers)
+     - 1,593 (841)
+     - 1,456 (704)
+   * - Hold buffers after clock tree synthesis and global routing
+     - 181 and 0
+     - 39 and 6
    * - Core area and utilization
      - 620 um\ :sup:`2`, 26 %
+     - 620 um\ :sup:`2`, 24 %
    * - Router DRC violations
+     - 0
      - 0
    * - Signal nets routed, unrouted
      - 1,937, 0
-   * - Insertion delay, WC and BC
-     - 81.43 ps (79.61 to 82.88), 42.52 ps (41.26 to 43.67), 69 sinks
+     - 1,800, 0
+   * - Insertion delay, WC (69 sinks)
+     - 81.43 ps (79.61 to 82.88)
+     - 81.07 ps (79.32 to 82.70)
+   * - Insertion delay, BC
+     - 42.52 ps (41.26 to 43.67)
+     - 42.30 ps (40.92 to 43.73)
    * - Setup, worst slack, WC and BC
-     - +222.64 ps and +471.16 ps, no violating endpoint
+     - +222.64 ps and +471.16 ps
+     - +218.78 ps and +467.01 ps
    * - Hold, worst slack, WC and BC
-     - +19.91 ps and +8.23 ps, no violating endpoint
-   * - Run time and peak memory
-     - 25 minutes on 3 threads, 1.6 GB (detailed route)
+     - +19.91 ps and +8.23 ps
+     - +40.06 ps and +28.23 ps
+   * - Violating endpoints
+     - 0
+     - 0
+   * - Run time and peak memory (3 threads)
+     - 25 minutes, 1.6 GB
+     - 13 minutes, 1.6 GB
    * - Sign-off
+     - Pass
      - Pass
 
 ``olt_codemem`` and ``olt_time`` were laid out once each and did not reach
@@ -668,7 +690,8 @@ Known weaknesses of the method:
   design the units share one tree, whose insertion delay is not known
   until the whole block is laid out.
 * The last hold repair comes before the detailed route, so the 20 ps
-  margin can shrink in the route (``olt_regs`` ended at +8.23 ps at BC).
+  margin can shrink in the route (``olt_regs`` ended its first attempt at
+  +8.23 ps at BC).
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
