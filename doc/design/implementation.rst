@@ -627,15 +627,27 @@ entry, so the repair saw its real fast-corner tree.
      - Pass
      - Pass
 
-``olt_codemem`` and ``olt_time`` were laid out once each and did not reach
-sign-off in the time available, so ``make pnr`` did not pass for them. The
-detailed route of ``olt_codemem`` (a core of 68,464 um\ :sup:`2` at 40 %
-for its eight ``fakeram7_2048x39`` macros) took 55 minutes and up to 7.4 GB
-for its first iteration, which ended with 919 violations, and was stopped
-in the second. ``olt_time`` was stopped during the detailed route as well.
-Their clock trees after global routing were timed with
+``olt_time`` passed its first attempt, which repaired against the default
+entry (BC 150 ps): 11,004 instances (871 timing-repair buffers, 215 and 48
+hold buffers), 3,376 um\ :sup:`2` at 44 %, no DRC violation, 11,007 nets
+routed and none unrouted. Its insertion delay was 146.48 ps (137.96 to
+155.94) at WC and 82.77 ps (76.83 to 91.71) at BC over 1,386 sinks. The
+worst setup slack was +13.44 ps at WC and +365.79 ps at BC, the worst hold
+slack +40.91 ps and +13.51 ps, with no violating endpoint. The worst setup
+path is the combinational register read from ``csr_req_i`` to
+``csr_rsp_o``, which gets a third of the cycle from the ports on both
+sides. The run took 59 minutes on 3 threads with a peak of 4.3 GB in the
+detailed route (``make pnr PNR_UNITS=olt_time PNR_OUT=build/pnr
+PNR_CORES=3``).
+
+``olt_codemem`` was laid out once and did not reach sign-off in the time
+available. Its detailed route (a core of 68,464 um\ :sup:`2` at 40 % for
+its eight ``fakeram7_2048x39`` macros) took 55 minutes and up to 7.4 GB for
+the first iteration, which ended with 919 violations, and was stopped in
+the second. Its clock tree after global routing was timed with
 ``syn/pnr/signoff.tcl`` on ``5_1_grt.odb`` with placement parasitics in
-place of the extracted ones. These figures are not sign-off results.
+place of the extracted ones. These figures, and those of ``olt_time`` at
+the same stage, are not sign-off results.
 
 .. list-table:: After global routing, first attempt, placement parasitics
    :header-rows: 1
@@ -663,12 +675,9 @@ place of the extracted ones. These figures are not sign-off results.
      - +72.45 ps and +19.79 ps
      - +41.80 ps and +20.01 ps
 
-No endpoint of either unit violated at that stage. The worst setup path of
-``olt_time`` is the combinational register read from ``csr_req_i`` to
-``csr_rsp_o``, which gets a third of the cycle from the ports on both sides.
-The measured trees of ``olt_regs`` and ``olt_codemem`` are in the table of
-``constraint.sdc``. ``olt_time`` has no entry yet because its tree was not
-routed.
+No endpoint of either unit violated at that stage. The measured trees of
+``olt_regs``, ``olt_time`` and ``olt_codemem`` are in the table of
+``constraint.sdc``.
 
 ``olt_dfe`` and ``olt_dma`` were not laid out with the present port model.
 Only one of them can run at a time, because ``olt_dma`` took 7.4 GB in its

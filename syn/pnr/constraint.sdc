@@ -23,6 +23,8 @@ array set io_latency {
 array set io_latency {
   olt_regs,WC 81
   olt_regs,BC 43
+  olt_time,WC 146
+  olt_time,BC 83
   olt_codemem,WC 412
   olt_codemem,BC 299
 }
