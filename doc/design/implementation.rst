@@ -833,6 +833,43 @@ files hold the captures of two passes, and at 64 cells both the bench and
 the model run out of samples. A reduced ``olt_ctx`` is linted and elaborated
 but not simulated.
 
+The loop engine alone
+^^^^^^^^^^^^^^^^^^^^^
+
+``olt_loop`` has no natural reduced size and was laid out whole, alone on
+the machine apart from simulations, with ``make pnr PNR_UNITS=olt_loop
+PNR_CORES=4`` from the RTL before its pipeline clock gate and first-dump
+rule. The run was stopped after 2 h 25 min, during the pin access of global
+routing, where it had spent 80 minutes. Memory was not the limit (2.1 GB at
+the peak), time was.
+
+.. list-table:: ``olt_loop``, first attempt, stopped in global routing
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Cells after synthesis in the flow
+     - 77,474, with the loop configuration RAM in ``fakeram7_128x64`` macros
+   * - Instances after clock tree synthesis
+     - 108,796, of which 16,474 hold buffers
+   * - Core area and utilization
+     - 23,357 um\ :sup:`2`, 46 %
+   * - Setup after clock tree synthesis
+     - +0.91 ps worst, no violating endpoint
+   * - Hold after clock tree synthesis and its repair
+     - 20,830 endpoints failed before the repair, which stopped at its
+       buffer limit with the data inputs of the configuration macros about
+       415 ps short
+   * - Run time to the stop
+     - Synthesis 5 min, floorplan 20 min, placement 32 min, clock tree
+       synthesis 12 min, global routing 80 min to the stop
+
+The hold failures at the configuration macros come from the macros' clock
+pins, which the tree reaches about 360 ps later than the flops that drive
+their data. The unit needs its macro clock pins balanced against its flops
+before a second attempt.
+
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
