@@ -865,10 +865,9 @@ the peak), time was.
      - Synthesis 5 min, floorplan 20 min, placement 32 min, clock tree
        synthesis 12 min, global routing 80 min to the stop
 
-The hold failures at the configuration macros come from the macros' clock
-pins, which the tree reaches about 360 ps later than the flops that drive
-their data. The unit needs its macro clock pins balanced against its flops
-before a second attempt.
+The hold failures at the data inputs of the configuration macros were not
+analysed further. A second attempt needs them understood first, and more
+time than one session leaves after the flow's placement.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
