@@ -16,43 +16,44 @@ Missed targets and sizes
    * - Item
      - Reason and best figure
    * - Layout
-     - ``make pnr`` was run on the five small units with
-       ``syn/pnr/constraint.sdc``, whose port timing takes the neighbour's
-       clock 300 ps late at both corners and adds 50 ps of hold uncertainty
-       to every output. Every miss is output hold at the fast corner:
+     - ``make pnr`` times the ports against the unit's own clock insertion
+       delay, measured on its routed tree at each corner. ``olt_regs`` and
+       ``olt_time`` pass sign-off at both corners. The others have no
+       finished layout (``doc/design/implementation.rst``):
 
-       * ``olt_dma`` (second attempt): every net routed, no DRC violation,
-         setup met at both corners, fast-corner hold -20.09 ps on 133
-         outputs. Timed by hand without the two uncertainty lines, the same
-         layout meets hold with +3.26 ps, which is not a make-target figure.
-       * ``olt_dfe`` (first attempt, from the RTL before the requantizer's
-         reset values changed): 26,390 nets routed, no DRC violation,
-         setup +271.63 ps (slow) and +720.32 ps (fast), hold +59.89 ps
-         (slow) and -11.83 ps on 40 outputs (fast).
-       * ``olt_codemem`` (first attempt): 3,795 nets routed, no DRC
-         violation, setup +562.13 ps and +871.60 ps, hold +69.70 ps (slow)
-         and -57.43 ps on 376 endpoints (fast), the lane response outputs
-         and one macro data pin at -0.24 ps.
-       * ``olt_regs`` and ``olt_time`` (first attempt) stop in clock tree
-         synthesis, where the resizer reaches its buffer limit repairing
-         output hold (about 230 ps on each of the 826 ports of
-         ``olt_regs``).
+       * ``olt_codemem`` (first attempt): stopped in detailed routing with
+         919 violations after the first iteration (55 minutes, 7.4 GB).
+         After global routing no endpoint violated.
+       * ``olt_dfe`` and ``olt_dma``: not run with the present port model.
+         The macro placer of ``olt_dma`` ran for 33 minutes on its one macro
+         without finishing.
+       * ``olt_loop`` (first attempt, whole): stopped in global routing after
+         2 h 25 min. Hold repair after clock tree synthesis left the data
+         inputs of the loop configuration macros about 415 ps short.
+       * ``olt_acq`` at ``Cells = 64`` (first attempt): 102,404 cells, stopped
+         after global routing at -93.3 ps setup in its repair, with -442.6 ps
+         of hold left at the ``code_ready_i`` input after clock tree
+         synthesis.
+       * ``olt_ctx`` at ``Lanes = 1``: 94,148 cells after synthesis, not laid
+         out.
 
-       ``olt_ctx``, ``olt_loop`` and ``olt_acq`` are over 40,000 cells,
-       their sizes are package constants, and they have no reduced-size
-       configuration, so they were not laid out.
+       Even the smallest sizes of ``olt_ctx`` and ``olt_acq`` are more than
+       twice the 40,000 cells that one layout can take on this machine in
+       the time available. The repair sees one corner's port latency at both
+       corners, and sign-off takes the mean insertion delay without the
+       spread of the tree.
    * - Gate-level simulation
      - ``make gates`` replaces ``olt_regs``, ``olt_time``, ``olt_dfe``,
        ``olt_codemem``, ``olt_dma`` and ``olt_loop`` by their netlists. With
        them, ``top_track`` seed 3 passes and the block leaves reset from X
        in Icarus with every control output known. ``olt_ctx``, ``olt_acq``
-       and the top-level glue stay RTL in both runs, and no delays are
-       simulated.
-   * - Input hold at the fast corner
-     - The ports are timed against one neighbour clock latency of 300 ps at
-       both corners, which makes input hold at the fast corner optimistic by
-       up to about 170 ps. A latency range of 100 to 300 ps exceeded the
-       resizer's buffer limit on ``olt_dma``.
+       and the top-level glue stay RTL, and no delays are simulated. These
+       runs are from the RTL before the idle clock gates, the first-dump
+       rule and the notch change, and were not repeated. A reduced
+       ``olt_top`` netlist cannot yet replace the RTL: the gate flow takes no
+       top-level parameters, ``olt_dma`` reads 96 measurement entries
+       whatever the lane count, and the harness reads ``merge_probe``
+       through the hierarchy.
    * - CI time
      - CI runs every stage on two jobs and is aimed at half an hour. With
        every top-level test but four in CI, the coverage build, the proofs
@@ -78,24 +79,27 @@ Features not built or not reachable
 
    * - Item
      - Reason
-   * - Mutant without a kill
-     - Of the nine tracking rows, seven are killed by ``track_test``. Row 37
-       starts the shadow store's write-back priority loop two passes past
-       the four lanes of its bank. The read is zero in simulation, so no
-       test can tell the row apart, and undefined after synthesis, where
-       eqy finds a counterexample (``dv/mutants/known.csv``). It needs a
-       waiver, and none is granted. Rows 5, 11, 13 and 32 are proved
-       equivalent by eqy, which is not part of CI.
+   * - Mutants proved equivalent
+     - Rows 5, 11, 13 and 32 are proved equivalent by eqy, which is not part
+       of CI. The lines of rows 11 and 13 moved into the clocked blocks of
+       the loop engine's gated pipeline, and their proofs were not repeated.
+       Row 37 is waived (``dv/mutants/waivers.csv``), because its extra
+       loop passes read bits that are zero in simulation and undefined after
+       synthesis.
    * - 10.23 Mcps acquisition
      - Coherent length is limited to 1 ms for 10.23 Mcps codes, because the
        snapshot holds 1 ms at two samples per chip. L5-band signals are
        expected to be handed over from the L1 band.
    * - Formal proofs at reduced size
-     - The dump queue is proved only with two lanes dumping and for 12
-       cycles from reset, and its drain bound is checked only in
-       simulation. The hand-off is proved with channels 0 to 3 in use,
-       behind abstract lanes and shadow port, and its 12-cycle answer bound
-       rests on an assumed shadow port wait of 9 cycles (``make formal``).
+     - The dump queue is proved bounded only: for 12 cycles from reset with
+       two lanes dumping, and for 11 cycles with a four-channel queue whose
+       covers reach a fill, a refusal and a drain. An unbounded proof did
+       not finish. The drain bound is checked only in simulation. The
+       hand-off is proved with channels 0 to 3 in use, behind abstract
+       lanes and shadow port, and its 12-cycle answer bound rests on an
+       assumed shadow port wait of 9 cycles. The DMA record proofs see the
+       engines' clock gate as a wire, so the gate itself is checked in
+       simulation only (``make formal``).
 
 Tests not run, failing or weak
 ------------------------------
@@ -121,14 +125,6 @@ Tests not run, failing or weak
        The loop engine scales the FLL and the C/N0 as if a code period were
        1 ms, so the loops run with gains that do not suit these periods;
        dumps still match the model bit for bit.
-   * - Platform lane-load limit
-     - ``platform_test`` fails a load of 96 lane requests that takes more
-       than 130 cycles from the requests to the last answer. The figure
-       depends on where in the group of four the requests start: with
-       acquisition requesting in every cycle, 96 requests started at
-       another position in the group took 131 cycles in a trial run, while
-       each request still met its own bound. The suite's cases start where the
-       load takes 130 cycles or less.
    * - Coverage figures
      - ``make coverage`` measures line, branch and cover-point coverage of
        the top-level tests only; the unit benches are not built for
@@ -139,22 +135,12 @@ Tests not run, failing or weak
        correlator SNR on a signal near 0 Hz (``make notch_loss``, front-end
        section of the specification). Firmware should keep ``ADAPT`` clear
        without a CW or start the section away from the band centre.
-   * - DMA read index
-     - A ``RD_IDX`` write reaches the registered room check one cycle late,
-       so a record can be dropped in the cycle right after a slot is freed.
-       It never overwrites an unread record.
    * - DMA mutant 3
      - Mutant 3 is caught only by the stress test's floor on published
        records, a throughput check rather than a data check.
    * - Time base carry
      - No test runs 2\ :sup:`32` frames, so the carry between the upper words
        of the sample count is checked only by an assertion.
-   * - BOC second run
-     - The length of a BOC search's first run is not specified, so the
-       testbench cannot compute the second run's capture. It runs the model
-       on every possible capture and, when the design keeps run 1, takes the
-       one that ``CAPTURE_COUNT`` names. The first run's capture is not
-       visible when run 1 is kept.
    * - Cold searches through the front end
      - The refinement keeps the strongest of the grid frequency and the half
        steps either side. At 40 dB-Hz noise moves the largest sum by about
@@ -175,18 +161,33 @@ Tests not run, failing or weak
        the ``acq_cold`` scenario of ``make test_long`` (``--prn 1-8 --cn0 40
        --seed 1``) found 8 of 8 within half a chip and 250 Hz. The
        single-PRN runs were not repeated.
-   * - Interference coverage
-     - ``top_jammer_band1`` runs two CWs, pulses, the blanker and three
-       tracking channels on band 1, with both notch sections adapting at
-       once. In seeds 1 to 3 section 0 sees both tones and settles 2.1, 4.3
-       and 5.8 kHz below its own. The 5 kHz limit of the specification is
-       stated for one CW, so the test prints this figure without applying
-       the limit. The test prints code lock without requiring it, because
-       the C/N0 window of its 5 ms run includes the short first integration
-       and read 33 dB-Hz for signals of 47 and 48 dB-Hz, also on the model
-       without interference. Both checks were relaxed after the first runs
-       of seeds 2 and 3 failed on them, and the design matched the model bit
-       for bit in every run. CI runs seeds 1 and 2.
+   * - C/N0 under interference
+     - ``top_jammer_cn0`` (seed 1, listed as known) runs the band-1 jammer
+       scenario of ``top_jammer_band1`` and requires every C/N0 window
+       within 3 dB of the generator's C/N0. It reads 43.9, 45.3 and
+       47.8 dB-Hz for 47, 48 and 49 dB-Hz, and the model reads the same,
+       because the blanker and the clipped CWs cost signal. The
+       specification states no C/N0 accuracy under interference.
+   * - Two-tone notch coverage at the top level
+     - ``top_jammer_band1`` and ``top_notch_two_tone`` apply the two-tone
+       limits on the design at spacings of 1 MHz and 5.4 to 6.0 MHz. The
+       other spacings of the stated range are run only on the bit-exact
+       NumPy copy of the cascade (``make notch_two_tone``). The limits
+       need the sections started apart, and the worst frequency error over
+       360 runs of that script was 4.0 kHz against the 5 kHz limit.
+   * - Both notch sections adapting with one tone or none
+     - With both sections adapting on the cascade output, the spare section
+       parks near the band centre when only one CW is present, and wanders
+       when none is. The correlator SNR loss of these cases was not
+       measured. Enable one section for one CW, or start the other at
+       +10 MHz.
+   * - First dump in the loops
+     - The first dump after a start is left out of the lock detectors and
+       the C/N0 window, but the loop filters use it in full with gains for a
+       full integration. E1 channels whose first integration was 23 to
+       54 us long read about 3 dB less C/N0 in their first full window on
+       the model, so ``top_e1_track`` starts its 8 ms channels on their
+       second code period.
    * - Hand-off meeting a start
      - ``top_handoff_go`` runs a hand-off during a stream of ``GO`` writes
        to the same lane, but does not prove that the two met in one cycle.
