@@ -8,9 +8,11 @@ LOOP_TB_SRCS := $(LOOP_DIR)/loop_main.cpp $(LOOP_DIR)/loop_bench.cpp $(LOOP_DIR)
 LOOP_RTL := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' rtl/olt_loop.f)
 LOOP_TB_BIN := $(LOOP_BUILD)/obj_tb/Vtb_loop
 LOOP_CORDIC_BIN := $(LOOP_BUILD)/obj_cordic/Volt_cordic
+LOOP_MULT_BIN := $(LOOP_BUILD)/obj_mult/Vtb_loop_mult
+LOOP_MULT_PARTS ?= 4
 LOOP_VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal -CFLAGS "$(LOOP_CFLAGS)"
 
-.PHONY: loop_test loop_pll_target loop_cordic
+.PHONY: loop_test loop_pll_target loop_cordic loop_mult_sweep
 
 $(LOOP_TB_BIN): $(LOOP_RTL) rtl/olt_loop.f $(LOOP_DIR)/tb_loop.sv $(LOOP_TB_SRCS) $(LOOP_DIR)/loop_bench.h \
     $(LOOP_MODEL_SRCS) dv/model/olt_model.h
@@ -22,6 +24,25 @@ $(LOOP_CORDIC_BIN): $(LOOP_RTL) rtl/olt_loop.f $(LOOP_DIR)/cordic_main.cpp
 	@mkdir -p $(LOOP_BUILD)
 	$(VERILATOR) $(LOOP_VFLAGS) --Mdir $(LOOP_BUILD)/obj_cordic -f rtl/olt_loop.f --top-module olt_cordic \
 	  $(abspath $(LOOP_DIR)/cordic_main.cpp) -o Volt_cordic > $(LOOP_BUILD)/build_cordic.log
+
+$(LOOP_MULT_BIN): $(LOOP_RTL) rtl/olt_loop.f $(LOOP_DIR)/tb_loop_mult.sv $(LOOP_DIR)/mult_main.cpp
+	@mkdir -p $(LOOP_BUILD)
+	$(VERILATOR) $(LOOP_VFLAGS) --Mdir $(LOOP_BUILD)/obj_mult -f rtl/olt_loop.f $(LOOP_DIR)/tb_loop_mult.sv \
+	  --top-module tb_loop_mult $(abspath $(LOOP_DIR)/mult_main.cpp) -o Vtb_loop_mult \
+	  > $(LOOP_BUILD)/build_mult.log
+
+# Every operand pair, split over LOOP_MULT_PARTS processes. It runs outside loop_test because
+# it takes several minutes.
+loop_mult_sweep: $(LOOP_MULT_BIN)
+	@set -e; step=$$((262144 / $(LOOP_MULT_PARTS))); pids=; \
+	for part in $$(seq 0 $$(($(LOOP_MULT_PARTS) - 1))); do \
+	  first=$$((part * step - 131072)); last=$$((first + step - 1)); \
+	  $(LOOP_MULT_BIN) --a-first $$first --a-last $$last > $(LOOP_BUILD)/mult_$$part.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	tail -n 2 -q $(LOOP_BUILD)/mult_*.log; \
+	test $$status -eq 0 && echo "loop_mult_sweep: PASS" || { echo "loop_mult_sweep: FAIL" >&2; exit 1; }
 
 loop_cordic: $(LOOP_CORDIC_BIN)
 	$(LOOP_CORDIC_BIN)
