@@ -315,8 +315,23 @@ which the flow admits as flop arrays.
      - 1
      - +541.8
      - ``csr_req_i`` to a ring's write pointer
+   * - ``olt_loop``
+     - 69,635
+     - 27,071
+     - 18
+     - +42.1
+     - ``u_disc.u_mult.a_q`` to ``raw_product_q``, the discriminator multiply
 
-Each of these runs took less than a minute per tool and less than 0.4 GB.
+Each of these runs took less than a minute per tool and less than 0.4 GB,
+except ``olt_loop``, which took 2.1 minutes in Yosys and 1.2 minutes in
+OpenROAD. Its row comes from ``make synth SYN_TOP=olt_loop
+SYN_FILELIST=rtl/olt_loop.f SYN_OUT=build/syn/olt_loop``. The same command
+gave -18.9 ps on two endpoints when ``olt_loop_mult`` still formed the
+signed product in one stage (``u_disc.u_mult.b_q`` to ``product_q[31]`` and
+``product_q[32]``). The mapping of this path moves by hundreds of
+picoseconds with small changes nearby. A version that differed only in the
+width of the sign-term sum gave +398.4 ps with the same command, so the
+margin of the loop multipliers should be taken as a few tens of picoseconds.
 
 .. list-table:: Failing paths of the previous full-design run, since fixed
    :header-rows: 1

@@ -109,7 +109,7 @@ int main(int argc, char** argv) {
   // Sweep b for each a, one pair a copy and cycle
   for (int64_t a = a_first; a <= a_last; a++) {
     for (int64_t b = kMin; b <= kMax; b += kCopies) step(a, b);
-    if (((a - a_first) & 0x3FFF) == 0x3FFF) {
+    if (((a - a_first) & 0x3FF) == 0x3FF) {
       std::printf("mult: a=%lld done, %llu products checked\n", (long long)a,
                   (unsigned long long)checked);
       std::fflush(stdout);
