@@ -64,6 +64,11 @@ Missed targets and sizes
        simulation time is the loop engine's pipeline logic, which the
        simulator evaluates every cycle although the pipeline is idle most
        of the time.
+   * - Loop multiplier margin
+     - The loop engine alone meets 480 MHz by +42.1 ps (``make synth
+       SYN_TOP=olt_loop SYN_FILELIST=rtl/olt_loop.f``), on the discriminator
+       multiply. The mapping of the loop multipliers moves by a few hundred
+       picoseconds with small changes nearby, so the margin is thin.
    * - Descriptor write rate
      - A descriptor word write is a read-modify-write of the channel's
        shadow row and takes about 5 cycles instead of 3, so writing all 96
