@@ -470,9 +470,10 @@ in the same way before its RTL.
 First dump and pipeline clock gate
 ----------------------------------
 
-The change that leaves the first dump after a start out of the lock
-detectors and the C/N0 window, and the clock gate on the loop engine's
-pipeline, were reviewed in the same way before their RTL.
+The cases below were worked through the specification of the change that
+leaves the first dump after a start out of the lock detectors and the C/N0
+window, and of the clock gate on the loop engine's pipeline, before their
+RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -530,8 +531,9 @@ pipeline, were reviewed in the same way before their RTL.
 Ring room rule
 --------------
 
-The rule that places a record against a ``RD_IDX`` write was reviewed in the
-same way before its RTL changed.
+The cases below were worked through the rule that places a record against a
+``RD_IDX`` write while it was specified, before its assertion and proof
+were written.
 
 .. list-table::
    :header-rows: 1
@@ -571,8 +573,9 @@ same way before its RTL changed.
 Idle clock gates
 ----------------
 
-The clock gates of ``olt_peak``, the snapshot side of ``olt_acqbuf`` and the
-``olt_dma`` engines were reviewed in the same way before their RTL.
+The cases below were worked through the clock gates of ``olt_peak``, the
+snapshot side of ``olt_acqbuf`` and the ``olt_dma`` engines before their RTL
+was written.
 
 .. list-table::
    :header-rows: 1
