@@ -138,12 +138,16 @@ REACH = {}
 
 
 def read_builds(tree):
-    """Return the shipped builds of rtl/builds.mk as (top, file list) pairs."""
+    """Return the shipped builds of rtl/builds.mk as (top, file list, parameters) triples."""
     text = (tree / "rtl" / "builds.mk").read_text()
     match = re.search(r"^BUILDS\s*\??=((?:.*\\\n)*.*)$", text, re.MULTILINE)
     if not match:
         return []
-    return [tuple(item.split(":", 1)) for item in match.group(1).replace("\\", " ").split()]
+    builds = []
+    for item in match.group(1).replace("\\", " ").split():
+        top, filelist, params = (item.split(":", 2) + [""])[:3]
+        builds.append((top, filelist, params))
+    return builds
 
 
 def list_files(tree, filelist):
@@ -163,10 +167,10 @@ def list_files(tree, filelist):
 def lint_build(tree, source):
     """Return the smallest shipped build whose file list holds the source, or None."""
     holders = []
-    for top, filelist in read_builds(tree):
+    for top, filelist, params in read_builds(tree):
         files = list_files(tree, filelist)
         if source in files:
-            holders.append((len(files), top, filelist))
+            holders.append((len(files), top, filelist, params))
     return min(holders)[1:] if holders else None
 
 
@@ -217,10 +221,11 @@ def slang(work, builds, timeout, log):
     started = time.monotonic()
     output = ""
     accepted = True
-    for top, filelist in builds:
+    for top, filelist, params in builds:
+        overrides = [option for param in params.split(",") if param for option in ("-G", param)]
         try:
-            result = subprocess.run([SLANG, "-q", "-f", filelist, "--top", top], cwd=work, capture_output=True,
-                                    text=True, timeout=timeout)
+            result = subprocess.run([SLANG, "-q", "-f", filelist, "--top", top] + overrides, cwd=work,
+                                    capture_output=True, text=True, timeout=timeout)
             output += f"slang {top} {filelist}: exit {result.returncode}\n" + result.stdout + result.stderr
             accepted = accepted and result.returncode == 0
         except subprocess.TimeoutExpired:
