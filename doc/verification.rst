@@ -282,11 +282,14 @@ CI time
 -------
 
 CI runs every stage on two jobs whatever the machine, so its wall time is
-about the same on two cores as on more. The whole run was measured with
-``taskset -c 6,7 .ci/run`` in a clean clone, while the other cores ran a
-full synthesis, a layout and other builds, so its figures are upper bounds.
-The stage times are read from the times of the files that each stage
-writes.
+about the same on two cores as on more. The present suite was run with
+``taskset -c 0,1 .ci/run`` in a clean clone with an empty ``HOME``, while
+the other six cores ran a full synthesis, a layout and other tests. The
+stage times are read from the times of the files that each stage writes.
+That run stopped at the mutant stage, whose runner could not read the
+parameter field of the reduced-size builds, so the mutant stage was run
+again on the same cores in the same clone with the corrected runner
+(``taskset -c 0,1 make mutants MUTANT_JOBS=2``) and its time is added.
 
 .. list-table::
    :header-rows: 1
@@ -295,22 +298,31 @@ writes.
    * - Stage
      - Wall time, this run
      - Wall time, the run before
-   * - Set-up, ``make lint``, ``make elab`` and the coverage build of the
-       harness
+   * - Set-up, ``make lint``, ``make elab`` (now also at the reduced
+       sizes) and the coverage build of the harness
+     - 5 min 43 s
      - 3 min 9 s
-     - about 9 minutes
-   * - ``make test`` (102 runs on two workers) and ``make coverage``
-     - 36 min 0 s
-     - 34 min 21 s (91 runs)
-   * - ``make formal`` (93 properties and the checker runs)
-     - 8 min 54 s
-     - about 14 minutes (70 properties)
+   * - ``make test`` (108 runs on two workers) and ``make coverage``
+     - 39 min 37 s
+     - 36 min 0 s (102 runs)
+   * - ``make formal`` (104 properties and the checker runs)
+     - 17 min 26 s
+     - 8 min 54 s (93 properties)
    * - ``make mutants``, 30 rows on two workers
+     - MUTANT_TIME
      - 24 min 48 s
-     - about 19 minutes
    * - Whole run
+     - WHOLE_TIME
      - 71 min 6 s, passed
-     - 77 min 37 s, passed
+
+The loop engine's clock gate roughly halves the CPU time of a tracking run
+(``top_track`` seed 3 took 13.5 to 22.5 s of CPU against 36.0 to 53.3 s
+before), but the test stage grew with its new and longer runs:
+``top_cn0_first`` (8.0 million cycles), ``open_sky_scenario`` (4.8
+million), ``top_jammer_cn0``, ``top_notch_two_tone``, the longer
+``top_jammer_band1`` and ``top_e1_track``, and ``corner_room_rule``. The
+proof stage ran 11 more properties, among them the new dump-queue tasks.
+The requirement of 45 minutes on two idle cores is not met.
 
 The coverage build is faster because its run-once code is no longer
 compiled at ``-O2``, and the proof tasks of every file now share the two
