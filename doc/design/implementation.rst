@@ -881,8 +881,8 @@ the peak), time was.
        synthesis 12 min, global routing 80 min to the stop
 
 The hold failures at the data inputs of the configuration macros were not
-analysed further. A second attempt needs them understood first, and the
-routing steps alone need more than the two hours that the placement took.
+analysed further. A second attempt needs them understood first, and its
+global routing alone ran for more than 80 minutes without finishing.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
