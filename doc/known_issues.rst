@@ -55,15 +55,14 @@ Missed targets and sizes
        whatever the lane count, and the harness reads ``merge_probe``
        through the hierarchy.
    * - CI time
-     - CI runs every stage on two jobs and is aimed at half an hour. With
-       every top-level test but four in CI, the coverage build, the proofs
-       and the 30 mutants, it took 71 min 6 s under ``taskset -c 6,7
-       .ci/run`` (``doc/verification.rst``), of which the tests took 36
-       minutes, the proofs 9 and the mutants 25. This is the second attempt
-       at the aim (the first gave 77 min 37 s). About half of the
-       simulation time is the loop engine's pipeline logic, which the
-       simulator evaluates every cycle although the pipeline is idle most
-       of the time.
+     - CI is aimed at half an hour and at most 45 minutes on two idle cores.
+       The present suite took 75 min 23 s under ``taskset -c 0,1`` in a
+       clean clone while the other cores were loaded (set-up, lint, elab and
+       coverage build 5 min 43 s, tests and coverage 39 min 37 s, proofs
+       17 min 26 s, mutants 12 min 37 s; ``doc/verification.rst``). This is
+       the first attempt at the 45-minute figure. The loop engine's clock
+       gate halves the CPU time of a tracking run, but the new and longer
+       tests and proofs took that gain and more.
    * - Loop multiplier margin
      - The loop engine alone meets 480 MHz by +42.1 ps (``make synth
        SYN_TOP=olt_loop SYN_FILELIST=rtl/olt_loop.f``), on the discriminator

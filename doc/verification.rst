@@ -309,10 +309,10 @@ again on the same cores in the same clone with the corrected runner
      - 17 min 26 s
      - 8 min 54 s (93 properties)
    * - ``make mutants``, 30 rows on two workers
-     - MUTANT_TIME
+     - 12 min 37 s
      - 24 min 48 s
    * - Whole run
-     - WHOLE_TIME
+     - 75 min 23 s, every stage passed (the mutant stage in its second run)
      - 71 min 6 s, passed
 
 The loop engine's clock gate roughly halves the CPU time of a tracking run
