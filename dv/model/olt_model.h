@@ -359,6 +359,14 @@ class SignalGenerator {
   uint64_t sample_count() const { return count_; }
   bool pulse_active(int band, uint64_t n) const;
 
+  // Parts of the last sample before input quantization, in input steps
+  struct AnalogParts {
+    std::array<double, 2> clean{};  // satellites and thermal noise
+    std::array<double, 2> cw{};
+    std::array<double, 2> pulse{};
+  };
+  const AnalogParts& last_analog(int band) const { return analog_.at(band); }
+
   // Truth
   struct CodePhase {
     int64_t chip = 0;      // chip index in [0, code_len)
@@ -391,6 +399,7 @@ class SignalGenerator {
   std::mt19937_64 rng_;
   std::normal_distribution<double> normal_{0.0, 1.0};
   uint64_t count_ = 0;
+  std::array<AnalogParts, kNumBands> analog_{};
 };
 
 // Front end, one per band

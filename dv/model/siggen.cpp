@@ -128,29 +128,49 @@ std::array<RawSample, kNumBands> SignalGenerator::next() {
   }
 
   // Add CW tones
+  std::array<double, kNumBands> satellites_re = re;
+  std::array<double, kNumBands> satellites_im = im;
+  std::array<double, kNumBands> cw_re{};
+  std::array<double, kNumBands> cw_im{};
   for (const CwTone& t : tones_) {
     long double cycles = static_cast<long double>(n) * t.offset_hz / kSampleRate;
     double angle = static_cast<double>(kTwoPi * (cycles - std::floor(cycles)));
     double a = std::sqrt(std::pow(10.0, t.power_db / 10.0));
     re[t.band] += a * std::cos(angle);
     im[t.band] += a * std::sin(angle);
+    cw_re[t.band] += a * std::cos(angle);
+    cw_im[t.band] += a * std::sin(angle);
   }
 
   // Add thermal noise and pulses
   std::array<RawSample, kNumBands> out{};
   for (int b = 0; b < kNumBands; ++b) {
+    double noise_re = 0.0;
+    double noise_im = 0.0;
     if (config_.noise) {
-      re[b] += normal_(rng_);
-      im[b] += normal_(rng_);
+      noise_re = normal_(rng_);
+      noise_im = normal_(rng_);
+      re[b] += noise_re;
+      im[b] += noise_im;
     }
+    double pulse_re = 0.0;
+    double pulse_im = 0.0;
     for (const PulseConfig& p : pulses_) {
       if (p.band != b || p.period_samples == 0) continue;
       if (static_cast<double>(n % p.period_samples) < p.duty * static_cast<double>(p.period_samples)) {
         double sigma = std::sqrt(std::pow(10.0, p.power_db / 10.0));
-        re[b] += sigma * normal_(rng_);
-        im[b] += sigma * normal_(rng_);
+        double pr = sigma * normal_(rng_);
+        double pi = sigma * normal_(rng_);
+        re[b] += pr;
+        im[b] += pi;
+        pulse_re += pr;
+        pulse_im += pi;
       }
     }
+    double scale = config_.scale;
+    analog_[b].clean = {(satellites_re[b] + noise_re) * scale, (satellites_im[b] + noise_im) * scale};
+    analog_[b].cw = {cw_re[b] * scale, cw_im[b] * scale};
+    analog_[b].pulse = {pulse_re * scale, pulse_im * scale};
     out[b].i = static_cast<int8_t>(quantize4(re[b] * config_.scale));
     out[b].q = static_cast<int8_t>(quantize4(im[b] * config_.scale));
   }
