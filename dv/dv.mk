@@ -125,6 +125,18 @@ $(NOTCH_LOSS_BIN): dv/scripts/notch_loss.cpp $(MODEL_LIB)
 notch_loss: $(NOTCH_LOSS_BIN)
 	python3 dv/scripts/notch_loss.py --tool $(NOTCH_LOSS_BIN) --seed $(SEED)
 
+# C/N0 budget of the band-1 jammer scenario, stage by stage on the model, outside CI. BUDGET_ARGS passes other
+# front-end settings, such as --thresh 768.
+JAMMER_BUDGET_BIN := $(SIM_DIR)/jammer_budget
+
+$(JAMMER_BUDGET_BIN): dv/scripts/jammer_budget.cpp $(MODEL_LIB)
+	@mkdir -p $(SIM_DIR)
+	g++ -O2 -std=c++17 -Idv/model -o $@ dv/scripts/jammer_budget.cpp $(MODEL_LIB)
+
+.PHONY: jammer_budget
+jammer_budget: $(JAMMER_BUDGET_BIN)
+	$(JAMMER_BUDGET_BIN) --seed $(SEED) $(BUDGET_ARGS)
+
 # Two-tone settling of the notch cascade in NumPy, outside CI. NOTCH_ARGS passes other cases to the script.
 .PHONY: notch_two_tone
 notch_two_tone:
