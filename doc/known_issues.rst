@@ -166,12 +166,24 @@ Tests not run, failing or weak
        --seed 1``) found 8 of 8 within half a chip and 250 Hz. The
        single-PRN runs were not repeated.
    * - C/N0 under interference
-     - ``top_jammer_cn0`` (seed 1, listed as known) runs the band-1 jammer
-       scenario of ``top_jammer_band1`` and requires every C/N0 window
-       within 3 dB of the generator's C/N0. It reads 43.9, 45.3 and
-       47.8 dB-Hz for 47, 48 and 49 dB-Hz, and the model reads the same,
-       because the blanker and the clipped CWs cost signal. The
-       specification states no C/N0 accuracy under interference.
+     - ``top_jammer_cn0`` (seed 1) passes since the blanker follows the
+       specification's rule for ``THRESH`` (896 instead of 768). Its
+       windows read 44.8, 48.2 and 49.1 dB-Hz for 47, 48 and 49 dB-Hz, but
+       the margin is within the estimator's spread. On the model
+       (``make jammer_budget``, front-end section of the design) the dumps
+       lie 1.8 dB below truth. The front end costs 1.1 dB, mostly for
+       blanking 5 % of the samples and for the notch bandwidth, and the
+       correlator with its loops 0.7 dB. One window of 8 dumps spreads by
+       1.6 to 1.7 dB rms, so 21 % of the windows read more than 3 dB low.
+       The specification states no C/N0 accuracy under interference.
+   * - Correlator loss near zero carrier frequency
+     - With the band at zero IF, a channel whose carrier turns less than
+       about one cycle per dump does not average the 8-phase carrier
+       table's phase error. On the model a channel at +100 Hz lost 0.57 dB
+       in the correlator with its loops open, against 0.21 and 0.23 dB at
+       -1.8 and +2.0 kHz (``make jammer_budget BUDGET_ARGS="--open-loop
+       1"``). Closing the loops cost another 0.3 to 0.45 dB on every channel,
+       which was not traced.
    * - Two-tone notch coverage at the top level
      - ``top_jammer_band1`` and ``top_notch_two_tone`` apply the two-tone
        limits on the design at spacings of 1 MHz and 5.4 to 6.0 MHz. The

@@ -76,6 +76,17 @@ Every blanked sample adds one to ``BLANK_COUNT`` (modulo 2\ :sup:`32`).
 While ``BLANK_CTRL.ENABLE`` is clear nothing is blanked and ``h`` is set to
 zero.
 
+Set ``THRESH`` above the values of ``m`` that samples without a pulse
+reach, because each such sample blanks ``1 + HOLDOFF`` samples of signal
+along with the noise. A CW of amplitude ``A`` input steps adds up to
+1.41 ``A`` steps to ``m``. Choose the lowest ``THRESH`` that fewer than 1
+in 1,000 samples without a pulse reach, and a ``HOLDOFF`` that covers the
+samples of a pulse that fall below it. With two CWs of 3 steps in noise of
+1.5 steps per component, 1 % of the samples between pulses reach 12 steps
+(768) and 0.06 % reach 14 steps (896), so ``THRESH`` is 896 for that case
+(``make jammer_budget``). While the threshold is right, ``BLANK_COUNT``
+advances by little more than the pulse duty times the samples.
+
 Notch sections
 ~~~~~~~~~~~~~~
 

@@ -215,12 +215,12 @@ void scenario_jammer(Harness& harness, const RunOptions& options) {
   harness.log.info("CW at %.0f Hz, pulses with duty %.3f every %llu samples", tone.offset_hz, pulse.duty,
                    (unsigned long long)pulse.period_samples);
 
-  // Notch 0 adapting, blanker above 12 input steps with a hold-off of 4 samples
+  // Notch 0 adapting, blanker above 13 input steps with a hold-off of 4 samples
   bring_up(harness);
   harness.enable_time_base();
   harness.write_front_end(0, kNotch0Ctrl, 1u | 2u | 5u << 8);
   harness.write_front_end(0, kBlankHoldoff, 4);
-  harness.write_front_end(0, kBlankCtrl, 1u | 768u << 16);
+  harness.write_front_end(0, kBlankCtrl, 1u | 832u << 16);
   uint64_t enabled = harness.current_frame();
 
   uint64_t start = harness.current_frame() + 2000;
@@ -258,7 +258,7 @@ void scenario_jammer(Harness& harness, const RunOptions& options) {
 
   // Freeze the notch phase and the blank counter, then compare both with the model
   harness.write_front_end(0, kNotch0Ctrl, 1u | 5u << 8);
-  harness.write_front_end(0, kBlankCtrl, 768u << 16);
+  harness.write_front_end(0, kBlankCtrl, 832u << 16);
   uint64_t frozen = harness.current_frame();
   harness.settle_and_check();
   uint32_t phase = harness.apb.read(0x300 + kNotch0Phase);

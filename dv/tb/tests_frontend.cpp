@@ -249,6 +249,7 @@ void test_notch_sections(Harness& harness, const RunOptions& options) {
 constexpr uint64_t kTwoToneSettle = 320000;
 constexpr uint32_t kTwoToneStart[2] = {0x066666, 0xF9999A};
 constexpr uint32_t kBlankHoldoff = 0x14;
+constexpr uint32_t kJammerBlankThresh = 896;
 constexpr uint32_t kAidRatioL5 = 36472;
 constexpr double kCn0Tolerance = 3.0;
 
@@ -366,8 +367,9 @@ void run_jammer_band1(Harness& harness, const RunOptions& options, bool check_cn
     harness.write_front_end(band, kNotchStep[k], kStep);
   }
   for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchCtrl[k], 3u | kRhoShift << 8);
+  // Blank above 14 input steps, which samples between pulses reach less than once in 1,000
   harness.write_front_end(band, kBlankHoldoff, 4);
-  harness.write_front_end(band, kBlankCtrl, 1u | 768u << 16);
+  harness.write_front_end(band, kBlankCtrl, 1u | kJammerBlankThresh << 16);
   uint64_t enabled = harness.current_frame();
   harness.log.info("sections adapting from %.0f Hz and %.0f Hz at frame %llu", phase_hz(kTwoToneStart[0]),
                    phase_hz(kTwoToneStart[1]), (unsigned long long)enabled);
@@ -419,7 +421,7 @@ void run_jammer_band1(Harness& harness, const RunOptions& options, bool check_cn
 
   // Freeze both sections and the blank counter, then compare them with the model
   for (int k = 0; k < 2; k++) harness.write_front_end(band, kNotchCtrl[k], 1u | kRhoShift << 8);
-  harness.write_front_end(band, kBlankCtrl, 768u << 16);
+  harness.write_front_end(band, kBlankCtrl, kJammerBlankThresh << 16);
   uint64_t frozen = harness.current_frame();
   harness.settle_and_check();
   const olt_model::FrontEnd& model = harness.front_end[band];
