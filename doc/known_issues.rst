@@ -138,7 +138,13 @@ Tests not run, failing or weak
        for seconds. Started from its reset phase (0 Hz) it costs 1.2 dB of
        correlator SNR on a signal near 0 Hz (``make notch_loss``, front-end
        section of the specification). Firmware should keep ``ADAPT`` clear
-       without a CW or start the section away from the band centre.
+       without a CW or start the section away from the band centre. With
+       both sections adapting from +1 MHz and -1 MHz the sections drift
+       away from the band centre, and the same target measures 0.06 dB
+       ± 0.07 dB with no CW and, with one CW at +2.3 MHz, 0.06 dB ± 0.16 dB
+       against section 0 alone (``SEED`` 1, after 20 ms of settling). In the
+       first few milliseconds of the one-CW case the spare section sits
+       near -0.3 MHz, inside the signal's main lobe.
    * - DMA mutant 3
      - Mutant 3 is caught only by the stress test's floor on published
        records, a throughput check rather than a data check.
@@ -179,12 +185,6 @@ Tests not run, failing or weak
        NumPy copy of the cascade (``make notch_two_tone``). The limits
        need the sections started apart, and the worst frequency error over
        360 runs of that script was 4.0 kHz against the 5 kHz limit.
-   * - Both notch sections adapting with one tone or none
-     - With both sections adapting on the cascade output, the spare section
-       parks near the band centre when only one CW is present, and wanders
-       when none is. The correlator SNR loss of these cases was not
-       measured. Enable one section for one CW, or start the other at
-       +10 MHz.
    * - First dump in the loops
      - The first dump after a start is left out of the lock detectors and
        the C/N0 window, but the loop filters use it in full with gains for a

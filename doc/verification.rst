@@ -121,9 +121,11 @@ Running
        design, and counts those within half a chip and 250 Hz of truth
        (``REQ_THRESH`` overrides the requantizer thresholds)
    * - ``make notch_loss``
-     - Measures the correlator SNR loss of an adapting notch section with no
-       tone on the model's front end (``dv/scripts/notch_loss.cpp`` and
-       ``notch_loss.py``), from the reset phase and from +10 MHz
+     - Measures the correlator SNR loss of adapting notch sections on the
+       model's front end (``dv/scripts/notch_loss.cpp`` and
+       ``notch_loss.py``): section 0 alone with no tone, from the reset
+       phase and from +10 MHz, and both sections from +1 MHz and -1 MHz,
+       with no tone and with one CW
    * - ``make notch_two_tone``
      - Runs the notch cascade's arithmetic in NumPy
        (``dv/scripts/notch_two_tone.py``) on the two-tone case of the

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Correlator SNR loss of an adapting notch section with no tone, from the model's front end."""
+"""Correlator SNR loss of adapting notch sections, from the model's front end."""
 
 import argparse
 import subprocess
@@ -10,9 +10,17 @@ from scipy import stats
 
 SETTLE_DUMPS = 20
 BLOCK = 100
+FIELDS = 9
+BOTH = "0:0x066666,1:0xf9999a"
 
-# Section and starting phase: the reset phase (0 Hz) and +10 MHz (0x400000)
-CASES = [(0, 0), (0, 0x400000)]
+# Name, sections under test, reference path and CW offset. Both sections start at +1 MHz and -1 MHz, and with one
+# CW the reference is section 0 alone from the same phase, so the loss is the cost of the spare section.
+CASES = [
+    ("section 0 from 0 MHz", "0:0x000000", "bypass", None),
+    ("section 0 from +10 MHz", "0:0x400000", "bypass", None),
+    ("both sections, no CW", BOTH, "bypass", None),
+    ("both sections, CW at +2.3 MHz", BOTH, "0:0x066666", 2.3e6),
+]
 
 
 def snr(prompts):
@@ -20,6 +28,57 @@ def snr(prompts):
     mean = prompts.mean()
     noise = np.mean(np.abs(prompts - mean) ** 2)
     return np.abs(mean) ** 2 / noise
+
+
+def megahertz(phases):
+    """Signed notch frequencies in MHz of 24-bit phases."""
+    return np.where(phases >= 1 << 23, phases - (1 << 24), phases) * 40.0 / (1 << 24)
+
+
+def run_case(args, name, test, reference, tone):
+    """Run one case and print its loss; False when it could not be measured."""
+    command = [args.tool, "--seed", str(args.seed), "--dumps", str(args.dumps), "--cn0", str(args.cn0),
+               "--test", test, "--reference", reference]
+    if tone is not None:
+        command += ["--tone", str(tone)]
+    print(f"notch_loss: {name}: running {' '.join(command)}", flush=True)
+    run = subprocess.run(command, capture_output=True, text=True)
+    if run.returncode != 0:
+        print(f"notch_loss: FAIL, tool exit {run.returncode}: {run.stderr.strip()}")
+        return False
+    rows = [line.split() for line in run.stdout.splitlines() if line and not line.startswith("#")]
+    if len(rows) != args.dumps or any(len(row) != FIELDS for row in rows):
+        print(f"notch_loss: FAIL, {len(rows)} rows parsed, expected {args.dumps} of {FIELDS} fields")
+        return False
+    values = np.array([[float(field) for field in row[1:]] for row in rows])[SETTLE_DUMPS:]
+    if len(values) < 2 * BLOCK:
+        print(f"notch_loss: FAIL, {len(values)} dumps after settling, at least {2 * BLOCK} needed")
+        return False
+    bypass = values[:, 0] + 1j * values[:, 1]
+    base = values[:, 2] + 1j * values[:, 3]
+    notch = values[:, 4] + 1j * values[:, 5]
+
+    # Take the loss per block of dumps, paired on the same noise, then its mean and 95 % interval
+    blocks = len(notch) // BLOCK
+    losses = []
+    for k in range(blocks):
+        part = slice(k * BLOCK, (k + 1) * BLOCK)
+        losses.append(10 * np.log10(snr(base[part]) / snr(notch[part])))
+    losses = np.array(losses)
+    mean = losses.mean()
+    half = stats.t.ppf(0.975, blocks - 1) * losses.std(ddof=1) / np.sqrt(blocks)
+
+    # Report the SNR of every path and the range of every adapting section
+    print(f"notch_loss: {name}: {len(notch)} dumps, SNR {10 * np.log10(snr(bypass)):.2f} dB bypassed, "
+          f"{10 * np.log10(snr(base)):.2f} dB on the reference ({reference}), "
+          f"{10 * np.log10(snr(notch)):.2f} dB under test")
+    for section in sorted({int(item.split(":")[0]) for item in test.split(",")}):
+        frequency = megahertz(values[:, 6 + section].astype(np.int64))
+        print(f"notch_loss: {name}: section {section} from {frequency.min():+.3f} to {frequency.max():+.3f} MHz, "
+              f"median {np.median(frequency):+.3f} MHz")
+    print(f"notch_loss: {name}: loss {mean:.3f} dB +- {half:.3f} dB against {reference} (95 %, {blocks} blocks "
+          f"of {BLOCK} dumps)")
+    return True
 
 
 def main():
@@ -31,49 +90,9 @@ def main():
     args = parser.parse_args()
 
     failures = 0
-    for section, start in CASES:
-        # Prompts of both paths from the model's front end
-        command = [args.tool, "--seed", str(args.seed), "--dumps", str(args.dumps), "--cn0",
-                   str(args.cn0), "--section", str(section), "--phase", hex(start)]
-        print(f"notch_loss: running {' '.join(command)}", flush=True)
-        run = subprocess.run(command, capture_output=True, text=True)
-        if run.returncode != 0:
-            print(f"notch_loss: FAIL, tool exit {run.returncode}: {run.stderr.strip()}")
+    for name, test, reference, tone in CASES:
+        if not run_case(args, name, test, reference, tone):
             failures += 1
-            continue
-        rows = [line.split() for line in run.stdout.splitlines() if line and not line.startswith("#")]
-        if len(rows) != args.dumps or any(len(row) != 6 for row in rows):
-            print(f"notch_loss: FAIL, {len(rows)} rows parsed, expected {args.dumps} of 6 fields")
-            failures += 1
-            continue
-        values = np.array([[float(field) for field in row[1:]] for row in rows])
-        bypass = values[SETTLE_DUMPS:, 0] + 1j * values[SETTLE_DUMPS:, 1]
-        notch = values[SETTLE_DUMPS:, 2] + 1j * values[SETTLE_DUMPS:, 3]
-        phase = values[SETTLE_DUMPS:, 4].astype(np.int64)
-        if len(bypass) < 2 * BLOCK:
-            print(f"notch_loss: FAIL, {len(bypass)} dumps after settling, at least {2 * BLOCK} needed")
-            failures += 1
-            continue
-
-        # Loss per block of dumps, paired on the same noise, then its mean and 95 % interval
-        blocks = len(bypass) // BLOCK
-        losses = []
-        for k in range(blocks):
-            part = slice(k * BLOCK, (k + 1) * BLOCK)
-            losses.append(10 * np.log10(snr(bypass[part]) / snr(notch[part])))
-        losses = np.array(losses)
-        mean = losses.mean()
-        half = stats.t.ppf(0.975, blocks - 1) * losses.std(ddof=1) / np.sqrt(blocks)
-        signed = np.where(phase >= 1 << 23, phase - (1 << 24), phase) * 40e6 / (1 << 24)
-        whole_bypass = 10 * np.log10(snr(bypass))
-        whole_notch = 10 * np.log10(snr(notch))
-        section = f"{section} from {start * 40e6 / (1 << 24) / 1e6:.0f} MHz"
-        print(f"notch_loss: section {section}: {len(bypass)} dumps, SNR {whole_bypass:.2f} dB bypassed, "
-              f"{whole_notch:.2f} dB with the notch adapting")
-        print(f"notch_loss: section {section}: notch frequency from {signed.min() / 1e6:+.3f} to "
-              f"{signed.max() / 1e6:+.3f} MHz, median {np.median(signed) / 1e6:+.3f} MHz")
-        print(f"notch_loss: section {section}: loss {mean:.3f} dB +- {half:.3f} dB (95 %, {blocks} blocks "
-              f"of {BLOCK} dumps)")
     print(f"notch_loss: {failures} failure(s)")
     return 1 if failures else 0
 
