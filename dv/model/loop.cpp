@@ -195,6 +195,24 @@ void lock_and_cn0(LoopState& st, const LoopConfig& cfg, const Dump& dump, int32_
   }
 }
 
+// Restart the history, the lock counters and the C/N0 window
+void clear_windows(LoopState& st) {
+  st.hvalid = false;
+  st.pcnt = 0;
+  st.fcnt = 0;
+  st.wcnt = 0;
+  st.sum_i = 0;
+  st.sum_q = 0;
+  st.sum_w = 0;
+}
+
+// Clear the windows, the lock state and the C/N0 estimate
+void clear_detectors(LoopState& st) {
+  clear_windows(st);
+  st.lock = Lock();
+  st.cn0 = 0;
+}
+
 }  // namespace
 
 // Engine
@@ -225,41 +243,13 @@ LoopOutput LoopEngine::process(const Dump& dump) {
     st.cint = wrap40(int64_t(dump.code_rate) * 256);
     st.cref = dump.carr_rate;
   }
-  if (carr_reseed || code_reseed || !st.valid) {
-    st.hvalid = false;
-    st.pcnt = 0;
-    st.fcnt = 0;
-    st.lock = Lock();
-    st.wcnt = 0;
-    st.sum_i = 0;
-    st.sum_q = 0;
-    st.sum_w = 0;
-    st.cn0 = 0;
-  }
+  if (carr_reseed || code_reseed || !st.valid) clear_detectors(st);
 
   // Integration time change
-  if (st.valid && t != st.ilen) {
-    st.hvalid = false;
-    st.pcnt = 0;
-    st.fcnt = 0;
-    st.wcnt = 0;
-    st.sum_i = 0;
-    st.sum_q = 0;
-    st.sum_w = 0;
-  }
+  if (st.valid && t != st.ilen) clear_windows(st);
 
   // First dump after a start: clear as a reseed does, then leave the lock and C/N0 state untouched
-  if (dump.first) {
-    st.hvalid = false;
-    st.pcnt = 0;
-    st.fcnt = 0;
-    st.lock = Lock();
-    st.wcnt = 0;
-    st.sum_i = 0;
-    st.sum_q = 0;
-    st.sum_w = 0;
-    st.cn0 = 0;
-  }
+  if (dump.first) clear_detectors(st);
 
   // Zero power
   bool zero_power = true;

@@ -53,20 +53,11 @@ def run_section(section, simulator, build, seed):
         case.commands.append(f"R {0x300 + base + 0x8:x}")
         if read < NUM_READS - 1:
             case.samples(READ_SPACING)
-    commands = os.path.join(build, f"{case.name}.cmd")
-    results = os.path.join(build, f"{case.name}.out")
-    with open(commands, "w") as handle:
-        handle.write("\n".join(case.commands) + "\n")
-    proc = subprocess.run([simulator, commands, results], capture_output=True, text=True,
-                          timeout=600)
-    if proc.returncode != 0 or proc.stdout.strip() or proc.stderr.strip():
-        print((proc.stdout + proc.stderr).strip())
-        print(f"  section {section}: FAIL (testbench exit {proc.returncode})")
+    reads = run_case(case, simulator, build)
+    if reads is None:
         return False
-    with open(results) as handle:
-        reads = [line.split() for line in handle if line.startswith("R")]
-    if len(reads) != 2 * NUM_READS or any(r[2] != "0" for r in reads):
-        print(f"  section {section}: FAIL, {len(reads)} reads or a refused read")
+    if len(reads) != 2 * NUM_READS:
+        print(f"  section {section}: FAIL, {len(reads)} reads, expected {2 * NUM_READS}")
         return False
 
     rho = 1 - 2.0 ** -RHO_SHIFT
