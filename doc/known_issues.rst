@@ -84,12 +84,16 @@ Features not built or not reachable
    * - Item
      - Reason
    * - Mutants proved equivalent
-     - Rows 5, 11, 13 and 32 are proved equivalent by eqy, which is not part
-       of CI. The lines of rows 11 and 13 moved into the clocked blocks of
-       the loop engine's gated pipeline, and their proofs were not repeated.
-       Row 37 is waived (``dv/mutants/waivers.csv``), because its extra
-       loop passes read bits that are zero in simulation and undefined after
-       synthesis.
+     - Rows 5, 11, 13 and 32 are proved equivalent by eqy on the present
+       table, rows 11 and 13 with their lines in the clocked blocks of the
+       loop engine's gated pipeline. eqy is not part of CI. Row 32 closes
+       only when sat has 120 s per partition. With 20 s, sat gave up on
+       ``stopping_next`` on a loaded machine, and abc pdr, which takes
+       undefined bits as free on each side, found a difference at a slot
+       input of 13, past the 12 slots, in logic that the fault does not
+       change. Row 37 is waived (``dv/mutants/waivers.csv``), because its
+       extra loop passes read bits that are zero in simulation and undefined
+       after synthesis.
    * - 10.23 Mcps acquisition
      - Coherent length is limited to 1 ms for 10.23 Mcps codes, because the
        snapshot holds 1 ms at two samples per chip. L5-band signals are

@@ -1123,13 +1123,18 @@ already gives. Each is proved equivalent to the original module by eqy, which
 you run with::
 
    python3 dv/mutants/eqy/run_eqy.py --build build --id 5 --id 11 --id 13
-   python3 dv/mutants/eqy/run_eqy.py --build build --id 32 --depth 1 --sat-timeout 20
+   python3 dv/mutants/eqy/run_eqy.py --build build --id 32 --depth 1 --sat-timeout 120
 
 The second command sends the partitions that sat leaves undecided after
-20 seconds to abc pdr without x propagation. The proofs of rows 11 and 32
-take about 10 and 8 minutes.
+120 seconds to abc pdr without x propagation. Keep that limit. abc pdr
+takes an undefined bit as a free value on each side, so on
+``stopping_next``, whose out-of-range slot reads are undefined, it finds a
+difference that the fault does not cause. With a limit of 20 seconds on a
+loaded machine, sat gave up on that partition and the proof failed.
 
 It prints PASS for a row only when eqy exits cleanly and reports the designs
-equivalent. All three were proved again on the present RTL, row 11 with the
-filter split into more stages. eqy is not part of CI, because the proof of
-row 11 takes several minutes.
+equivalent. All four were proved again on the present table, rows 11 and 13
+with their lines in the clocked blocks of the loop engine's gated pipeline.
+The proofs of rows 5, 11 and 13 took 44 s, 2 min 8 s and 41 s, and that of
+row 32 took 23 min 26 s, on a machine shared with other jobs. eqy is not
+part of CI because of the time of row 32.
