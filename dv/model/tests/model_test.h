@@ -9,7 +9,21 @@
 #include <string>
 #include <vector>
 
+#include "olt_model.h"
+
 namespace model_test {
+
+// Block stepping shared by the block tests
+constexpr uint64_t kFrame0 = 100;
+
+inline void run_frames(olt_model::Block& b, uint64_t from, uint64_t to) {
+  std::array<olt_model::Sample, olt_model::kNumBands> s{};
+  s[0].i = 1;
+  s[1].q = -1;
+  for (uint64_t n = from; n < to; ++n) b.process_samples(n, s);
+}
+
+inline uint64_t read_cycle(int c, uint64_t frame) { return kFrame0 + 12 * frame + 24 + c % 12; }
 
 struct Case {
   const char* name;

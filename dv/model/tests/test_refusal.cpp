@@ -4,10 +4,11 @@
 #include "olt_model.h"
 
 using namespace olt_model;
+using model_test::kFrame0;
+using model_test::read_cycle;
+using model_test::run_frames;
 
 namespace {
-
-constexpr uint64_t kFrame0 = 100;
 
 Descriptor short_descriptor(int code_len, int int_len, uint64_t start) {
   std::array<LfsrConfig, 2> lfsr{};
@@ -21,15 +22,6 @@ Descriptor short_descriptor(int code_len, int int_len, uint64_t start) {
   d.update.spacing = 2;
   return d;
 }
-
-void run_frames(Block& b, uint64_t from, uint64_t to) {
-  std::array<Sample, kNumBands> s{};
-  s[0].i = 1;
-  s[1].q = -1;
-  for (uint64_t n = from; n < to; ++n) b.process_samples(n, s);
-}
-
-uint64_t read_cycle(int c, uint64_t frame) { return kFrame0 + 12 * frame + 24 + c % 12; }
 
 int count_dumps(const Block& b, int c, int int_len) {
   int number = 0;
