@@ -216,14 +216,14 @@ interval, for ``SEED`` 1. ``SEED`` 2 gives 0.9 dB ± 0.1 dB and 0.0 dB ±
 With both sections adapting from the two-tone starts (+1 MHz and -1 MHz),
 the sections move away from the band centre. With no CW they drift apart.
 With one CW, section 0 takes it and section 1 stops near -0.3 MHz when the
-tone leaves ``e``, then drifts below -1 MHz within about 20 ms. The second
-table gives the change of the correlator SNR in these cases, measured by
-``make notch_loss`` as above, with section 1 set as section 0. The CW is at
-+2.3 MHz with twice the noise amplitude, the ratio of the single-tone limits
-above. With no CW the
-reference is the bypassed front end, and with the CW it is section 0 adapting
-alone from +1 MHz on the same samples, so the figure is the cost of the spare
-section. ``SEED`` 2 gives 0.04 dB ± 0.06 dB and 0.07 dB ± 0.08 dB.
+tone leaves ``e``, then drifts down and passes -1 MHz after about 10 ms.
+The second table gives the change of the correlator SNR in these cases,
+measured by ``make notch_loss`` as above, with section 1 set as section 0.
+The CW is at +2.3 MHz with twice the noise amplitude, the ratio of the
+single-tone limits above. With no CW the reference is the bypassed front
+end, and with the CW it is section 0 adapting alone from +1 MHz on the same
+samples, so the figure is the cost of the spare section. ``SEED`` 2 gives
+0.04 dB ± 0.06 dB and 0.07 dB ± 0.08 dB.
 
 .. list-table::
    :header-rows: 1
