@@ -112,6 +112,17 @@ Running
      - Runs ``top_all96`` and prints the worst dump-to-update latency
    * - ``make meas_target``
      - Runs ``top_meas_latency`` and prints the epoch-to-memory time
+   * - ``make acq_speed``
+     - Runs one full GPS C/A search (41 bins, 1 ms x 10) on the
+       acquisition unit bench and prints its cycles from the end of the
+       capture to done
+   * - ``make acq_trials``
+     - Runs 20 seeded C/A searches at 40 dB-Hz on the acquisition unit
+       bench and counts those within half a chip and 250 Hz of truth
+   * - ``make loop_pll_target``
+     - Runs the loop engine's unit bench and the model's double-precision
+       loop on the same noise at 35 dB-Hz and prints both phase-error
+       deviations
    * - ``make tb_selftest``
      - Checks the APB driver, the AXI memory and the watchdog against C++
        stand-ins, without the design
@@ -257,7 +268,9 @@ dump record) to the read stage of the first sample processed with the
 update's rates, which is the frame after the merge (``m + 1``, from the
 merge probe). Both read stages are in the same slot, so the figure is
 ``12 (m + 1 - n)`` cycles. The measurement figure runs from the band-0
-strobe of the epoch frame to the last write response of the record.
+strobe of the epoch frame to the last write response of the record. Every
+figure in the table but the CI time was measured on the present design and
+model, and each is also quoted in the README.
 
 .. list-table::
    :header-rows: 1
@@ -273,12 +286,26 @@ strobe of the epoch frame to the last write response of the record.
    * - Measurement record in memory after the epoch, 200-cycle latency
      - 4,800 cycles
      - ``make meas_target``: 906 cycles
+   * - Full GPS C/A search, 2,046 phases x 41 bins, 1 ms x 10
+     - 1,920,000 cycles (4 ms)
+     - ``make acq_speed``: 1,724,737 cycles from the end of the capture to
+       done (``SEARCH_CYCLES`` 1,723,191)
+   * - C/A searches at 40 dB-Hz within half a chip and 250 Hz
+     - 19 of 20
+     - ``make acq_trials``: 20 of 20, largest errors 0.22 chip and 180 Hz
+   * - Cold C/A searches at 40 dB-Hz through the front end, on the model
+     - 19 of 20
+     - ``make acq_front_trials SEED=1 TRIALS=180``: 178 of 180
+   * - Fixed-point PLL phase-error deviation at 35 dB-Hz against double
+       precision
+     - within 5 %
+     - ``make loop_pll_target``: 4.4097 against 4.4100 degrees
    * - Wall time of CI on two cores
      - About 30 minutes, at most 45 on two otherwise idle cores
        (``taskset -c 0,1``)
-     - ``taskset -c 6,7 .ci/run`` in a clean clone on a loaded machine:
-       71 min 6 s, passed (see CI time below), over both. Not measured
-       since on idle cores
+     - ``taskset -c 0,1 .ci/run`` in a clean clone on a loaded machine:
+       75 min 23 s, every stage passed (see CI time below). Not measured on
+       idle cores
 
 CI time
 -------
