@@ -478,7 +478,9 @@ jobs) and took 14 min 41 s: about 2.5 minutes for the clean run of
 killed, and rows 32 and 37 passed the test. Row 32 was then proved
 equivalent by eqy in about 8 minutes (``python3
 dv/mutants/eqy/run_eqy.py --id 32 --depth 1 --sat-timeout 20``), and row 37
-is now waived. The whole ``make mutants`` stage was not run again.
+is now waived. On a loaded machine that sat limit proved too short, so the
+proof now gives sat 120 s per partition. The whole ``make mutants`` stage
+was not run again.
 
 Reusing the test stage
 ~~~~~~~~~~~~~~~~~~~~~~
