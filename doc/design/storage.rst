@@ -274,6 +274,7 @@ the ungated clock. The acquisition cell array and replay path run from the
 acquisition start until the last drain has been taken by ``olt_peak``.
 ``olt_peak`` and the snapshot banks and read side of ``olt_acqbuf`` stop
 between searches, and the dump staging, measurement source and AXI write
-manager of ``olt_dma`` stop while both rings are idle (see the acquisition
-and DMA sections). A register that must change while its unit is gated is
+manager of ``olt_dma`` stop while both rings are idle, and the filter of
+a notch section stops while it is disabled and holds no feedback (see the
+acquisition, DMA and front end sections). A register that must change while its unit is gated is
 never behind the gate.

@@ -162,14 +162,11 @@ module olt_dfe_notch
   logic signed [SumWidth-1:0] sum_i;
   logic signed [SumWidth-1:0] sum_q;
   olt_dfe_sample_t y_d;
-  logic signed [CoefWidth-1:0] mul_a;
-  logic signed [CoefWidth-1:0] mul_b;
   logic signed [CoefWidth-1:0] mul_a_q;
   logic signed [CoefWidth-1:0] mul_b_q;
   logic signed [ProductWidth-1:0] product_q;
   logic signed [ProductWidth-1:0] first_q;
   logic signed [WideWidth-1:0] k_wide_q;
-  logic signed [WideWidth-1:0] gradient;
   logic descend_q;
   logic ascend_q;
 
@@ -201,67 +198,45 @@ module olt_dfe_notch
   assign y_d.i = cfg_i.enable ? saturate(sum_i) : sample_i.i;
   assign y_d.q = cfg_i.enable ? saturate(sum_q) : sample_i.q;
 
-  // State seen from the next cycle on
-  state_t w_d;
-
-  always_comb begin
-    w_d = w_q;
-    if (step_q[2]) begin
-      if (cfg_i.enable) begin
-        w_d.i = rho_y_q.i - (StateWidth'(x_q.i) <<< 3);
-        w_d.q = rho_y_q.q - (StateWidth'(x_q.q) <<< 3);
-      end else begin
-        w_d = '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      y_q <= '0;
+      blank_q <= 1'b0;
+    end else begin
+      valid_q <= valid_i;
+      if (valid_i) begin
+        y_q <= y_d;
+        blank_q <= blank_i;
       end
     end
   end
 
-  // Select the multiplier operands one step ahead, so that the multiply starts at flops
-  always_comb begin
-    mul_a = '0;
-    mul_b = '0;
-    case (1'b1)
-      // Take the gradient on the cascade output rather than on this section's own output, so that a
-      // tone held by the other section does not pull the phase off its own tone
-      error_valid_i: begin
-        mul_a = CoefWidth'(error_i.q);
-        mul_b = CoefWidth'(k_q.i);
-      end
-      step_q[1]: begin
-        mul_a = CoefWidth'(error_in_phase_q);
-        mul_b = CoefWidth'(k_q.q);
-      end
-      step_q[2]: begin
-        mul_a = coef_q.c;
-        mul_b = w_d.i;
-      end
-      step_q[3]: begin
-        mul_a = coef_q.s;
-        mul_b = w_d.q;
-      end
-      step_q[4]: begin
-        mul_a = coef_q.c;
-        mul_b = w_d.q;
-      end
-      step_q[5]: begin
-        mul_a = coef_q.s;
-        mul_b = w_d.i;
-      end
-      default: ;
-    endcase
-  end
+  // Filter clock. A disabled section with no step in flight and no feedback left has a zero
+  // feedback and passes its input, so the rest of the filter is stopped.
+  logic filter_en;
+  logic filter_clk;
 
-  assign gradient = WideWidth'(first_q) - WideWidth'(product_q);
+  assign filter_en = cfg_i.enable || (step_q != '0) || (k_q != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  olt_clk_gate u_filter_gate (
+      .clk_i(clk_i),
+      .en_i (filter_en),
+      .clk_o(filter_clk)
+  );
+
+  // Keep the step logic in the clocked block, so that it is evaluated only on the filter clock
+  always_ff @(posedge filter_clk or negedge rst_ni) begin : filter_step
+    state_t w_d;
+    logic signed [CoefWidth-1:0] mul_a;
+    logic signed [CoefWidth-1:0] mul_b;
+    logic signed [WideWidth-1:0] gradient;
+
     if (!rst_ni) begin
       step_q <= '0;
-      valid_q <= 1'b0;
       error_in_phase_q <= '0;
       k_q <= '0;
       x_q <= '0;
-      y_q <= '0;
-      blank_q <= 1'b0;
       rho_y_q <= '0;
       w_q <= '0;
       mul_a_q <= '0;
@@ -272,17 +247,60 @@ module olt_dfe_notch
       descend_q <= 1'b0;
       ascend_q <= 1'b0;
     end else begin
+      // Form the state seen from the next cycle on
+      w_d = w_q;
+      if (step_q[2]) begin
+        if (cfg_i.enable) begin
+          w_d.i = rho_y_q.i - (StateWidth'(x_q.i) <<< 3);
+          w_d.q = rho_y_q.q - (StateWidth'(x_q.q) <<< 3);
+        end else begin
+          w_d = '0;
+        end
+      end
+
+      // Select the multiplier operands one step ahead, so that the multiply starts at flops.
+      // The gradient is taken on the cascade output rather than on this section's own output,
+      // so that a tone held by the other section does not pull the phase off its own tone.
+      mul_a = '0;
+      mul_b = '0;
+      case (1'b1)
+        error_valid_i: begin
+          mul_a = CoefWidth'(error_i.q);
+          mul_b = CoefWidth'(k_q.i);
+        end
+        step_q[1]: begin
+          mul_a = CoefWidth'(error_in_phase_q);
+          mul_b = CoefWidth'(k_q.q);
+        end
+        step_q[2]: begin
+          mul_a = coef_q.c;
+          mul_b = w_d.i;
+        end
+        step_q[3]: begin
+          mul_a = coef_q.s;
+          mul_b = w_d.q;
+        end
+        step_q[4]: begin
+          mul_a = coef_q.c;
+          mul_b = w_d.q;
+        end
+        step_q[5]: begin
+          mul_a = coef_q.s;
+          mul_b = w_d.i;
+        end
+        default: ;
+      endcase
+
+      gradient = WideWidth'(first_q) - WideWidth'(product_q);
+
       step_q <= {step_q[FilterSteps-1:1], error_valid_i};
-      valid_q <= valid_i;
       mul_a_q <= mul_a;
       mul_b_q <= mul_b;
       product_q <= mul_a_q * mul_b_q;
 
-      // Output and history
+      // Input history
       if (valid_i) begin
-        y_q <= y_d;
         x_q <= sample_i;
-        blank_q <= blank_i;
       end
       if (error_valid_i) begin
         error_in_phase_q <= error_i.i;
@@ -381,6 +399,9 @@ module olt_dfe_notch
   `OLT_ASSERT(ErrorBeforeNext_A, valid_i |-> !pending_q, clk_i, rst_ni)
   `OLT_ASSERT(AdaptInFlight_A, step_q[4] |-> inflight_q, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(CoefOverlap_A, start_i && (coef_step_q != '0), clk_i, rst_ni)
+  `OLT_ASSERT(FilterQuiet_A, !filter_en |-> !cfg_i.enable && (step_q == '0) && (k_q == '0), clk_i,
+              rst_ni)
+  `OLT_ASSERT(FilterHeld_A, !filter_en |=> $stable({step_q, k_q, w_q, k_wide_q}), clk_i, rst_ni)
   `OLT_ASSERT(SineDiffRange_A,
               coef_step_q[3] |-> (sine_step <= 16'sd255) && (sine_step >= -16'sd255), clk_i, rst_ni)
 
