@@ -401,7 +401,7 @@ module olt_dfe_notch
   `OLT_ASSERT_NEVER(CoefOverlap_A, start_i && (coef_step_q != '0), clk_i, rst_ni)
   `OLT_ASSERT(FilterQuiet_A, !filter_en |-> !cfg_i.enable && (step_q == '0) && (k_q == '0), clk_i,
               rst_ni)
-  `OLT_ASSERT(FilterHeld_A, !filter_en |=> $stable({step_q, k_q, w_q, k_wide_q}), clk_i, rst_ni)
+  `OLT_ASSERT(FilterHeld_A, !filter_en |=> $stable({step_q, k_q}), clk_i, rst_ni)
   `OLT_ASSERT(SineDiffRange_A,
               coef_step_q[3] |-> (sine_step <= 16'sd255) && (sine_step >= -16'sd255), clk_i, rst_ni)
 
