@@ -246,6 +246,93 @@ them. ``SIM_THREADS`` sets Verilator's ``--threads``. Two threads help only
 where a core is free beside each test job, so CI, with two jobs on two
 cores, builds with one.
 
+Idle logic
+~~~~~~~~~~
+
+To find logic that is evaluated while it has no work, ``top_track`` seed 3
+and ``acq_multi_dwell`` seed 1 were profiled with ``perf record`` on a plain
+build compiled with ``-g``. Each sample was charged to the RTL instance
+named by the variables on its line of the generated code. The shares of the
+CPU time, with the clock gates of the loop engine, lanes, peak logic,
+snapshot read side and DMA engines in place and before the notch filter
+clock, were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Part
+     - ``top_track`` seed 3
+     - ``acq_multi_dwell`` seed 1
+   * - Sampling the operands of the concurrent assertions
+     - 29.2 %
+     - 25.6 %
+   * - ``olt_ctx`` outside the lanes (fetch, dump queue, shadow, hand-off,
+       flags, measurement latch, frame line)
+     - 18.8 %
+     - 16.0 %
+   * - Lanes 1 to 7, which hold no channel, and their ports
+     - 9.1 %
+     - 7.4 %
+   * - Harness, reference model and Verilator runtime
+     - 9.2 %
+     - 19.6 %
+   * - Lane 0
+     - 7.0 %
+     - 2.1 %
+   * - Both front ends
+     - 5.9 %
+     - 5.4 %
+   * - Acquisition (``olt_acq`` with its buffer and peak logic)
+     - 5.7 %
+     - 10.2 %
+   * - DMA, time base, loop engine and the rest
+     - 15.4 %
+     - 14.2 %
+
+The largest share, the sampling of assertion operands, is taken in every
+evaluation whatever the clocks do. Half of it is the lanes' operands, among
+them the model arrays of ``olt_lane_check``, and about a quarter is the
+copying of wide vectors such as the loop engine's stage registers for
+``gate_hold_*_a``. The idle lanes' own share is the read stage, the channel
+state and the slot line, which the lane clock keeps on the free-running
+clock (design guide, section "Tracking engine", Lane clock). Of the front
+ends, the four notch sections took 3.3 % and 3.1 %, although every test but
+the notch and jammer tests leaves them disabled. Their filter now has a
+clock of its own (design guide, section "Front end", Filter clock). The
+resampler and capture writer of ``olt_acqbuf`` are not gated outside a
+capture, because the start of a capture and the hand-off depend on the
+resampler's phase since the last soft reset. The acquisition sequencer,
+registers and replica generator took 2.4 % of the tracking test together,
+and the histogram and requantizer of each band about 0.3 %, which is too
+little for a gate of their own.
+
+In a profile of the gated build, made before ``FilterHeld_A`` was narrowed
+to the step sequence and ``k``, the four sections took 2.4 % and 2.3 %. The
+rest is their coefficient pipeline, output register and phase, which stay on
+the free-running clock, so the gate saves about 1 % of the CPU time of these
+tests. The builds before and after the notch filter clock were run side by
+side under ``/usr/bin/time`` (``olt_sim --test <test> --seed <seed>``, load
+average 13 to 17 on 8 cores):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Test
+     - CPU time before
+     - CPU time after
+   * - ``top_track`` seed 3, 1,456,354 cycles, three pairs
+     - 13.3 s, 14.7 s, 12.6 s
+     - 14.3 s, 12.3 s, 12.5 s
+   * - ``acq_multi_dwell`` seed 1, 3,584,359 cycles, two pairs
+     - 42.5 s, 37.0 s
+     - 40.1 s, 33.1 s
+
+The pairs range from 8 % slower to 17 % faster, so the load of the shared
+machine hides a 1 % saving. Each pair printed the same log apart from the
+run time and the names of temporary files.
+
 Measured figures
 ----------------
 
