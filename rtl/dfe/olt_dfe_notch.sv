@@ -198,6 +198,7 @@ module olt_dfe_notch
   assign y_d.i = cfg_i.enable ? saturate(sum_i) : sample_i.i;
   assign y_d.q = cfg_i.enable ? saturate(sum_q) : sample_i.q;
 
+  // Register the output
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
@@ -212,8 +213,8 @@ module olt_dfe_notch
     end
   end
 
-  // Filter clock. A disabled section with no step in flight and no feedback left has a zero
-  // feedback and passes its input, so the rest of the filter is stopped.
+  // Stop the filter of a disabled section once its last step is done and its feedback is zero,
+  // because the section then passes its input unchanged
   logic filter_en;
   logic filter_clk;
 
