@@ -212,3 +212,12 @@ Tests not run, failing or weak
        has no ``STATUS.RESTART``. A search that meets a restart makes no
        hand-off even when the restart came before the capture that won,
        which the specification states.
+   * - Notch filter clock
+     - While a disabled section's filter clock is stopped, its registers
+       other than the step sequence and ``k`` keep stale values, and that
+       they are reloaded before their next use rests on the schedule (design
+       guide, section "Front end", Filter clock). No assertion compares
+       them with an ungated copy, and ``FilterQuiet_A`` restates the
+       enable. The argument is checked by the bit-exact comparisons of
+       ``dfe_test`` (the ``notch`` case disables section 1 for 25 samples
+       and enables it again) and of the notch and jammer tests.
