@@ -875,9 +875,12 @@ the model, so a pass includes that comparison.
    * - ``top_weak_disc``
      - 24 C/A channels at 25 dB-Hz with 1 ms integrations: ``PD``, ``FD``
        and ``CD`` of each record against the double-precision loop on the
-       same correlations, within bounds from the CORDIC's truncation
+       same correlations, within bounds from the CORDIC's truncation. Every
+       channel dumps first within 1 ms of its start, so the run ends 4 ms
+       after the start with the four dumps per channel that the test needs.
      - CI
-     - Pass, seeds 1 and 2 (2.43 M cycles), worst ``PD`` error 9.78 LSB
+     - Pass, seed 1 (1,948,506 cycles, 97 dumps compared), worst ``PD``
+       error 9.78 LSB
    * - ``top_fli_thresh``
      - Frequency lock against ``FLI_THRESH`` apart from ``PLI_THRESH``
        (``ARM`` that lowers ``FLI_THRESH``, ``PLI_THRESH`` of 0, ``ARM``
@@ -942,9 +945,12 @@ the model, so a pass includes that comparison.
      - Pass, seed 1
    * - ``top_spacing``
      - Spacing 40, 1, 40 on a 10.23 Mcps memory code with the prompt
-       continuous
+       continuous. Dumps 1 and 2 run at spacing 40 and give the reference.
+       Spacing 1 is armed after dump 1 and applies to the third
+       integration, spacing 40 is armed after dump 2 and applies to the
+       fourth, and the run ends with dump 4.
      - CI
-     - Pass, seed 1
+     - Pass, seed 1 (2,210,567 cycles)
    * - ``top_mixed_ownership``
      - Carrier loop in firmware committing a rate every integration, code
        loop in hardware, code lock held
@@ -952,14 +958,21 @@ the model, so a pass includes that comparison.
      - Pass, seed 1
    * - ``top_restart``
      - Stop, restart on another PRN and Doppler, carrier loop taken into
-       firmware and handed back, first dump at the new rate, phase lock
+       firmware and handed back, first dump at the new rate, phase lock.
+       The first channel is stopped 200 frames after its first dump. Five
+       integrations follow the hand-back, so that a hand-back that lost the
+       loop state would clear phase lock (three failing dumps at
+       ``LOCK_COUNT`` 3) before the last dump.
      - CI
-     - Pass, seed 1
+     - Pass, seeds 1 and 2 (4,445,485 and 4,806,637 cycles)
    * - ``top_fw_loops``
-     - Both loops in firmware, lock and C/N0 in the measurement record
+     - Both loops in firmware, lock and C/N0 in the measurement record.
+       The first C/N0 window of four dumps completes with the fifth dump,
+       so the epoch is placed 333 frames after it and the run ends with
+       the sixth dump.
      - CI
-     - Pass, seed 1. Lock and C/N0 in the measurement record match the
-       model.
+     - Pass, seeds 1 and 2 (2,510,456 and 2,871,614 cycles). Lock and C/N0
+       in the measurement record match the model.
    * - ``top_arm_stop``
      - Arm, refused update-group write, stop, rewrite and restart
      - CI
@@ -1458,9 +1471,11 @@ about an hour.
        (9,000 to 11,000) apart from ``PLI_THRESH`` (3,277) and
        ``LOCK_COUNT`` 2, so that frequency lock shows in the dumps. A model
        that wrote ``FLI_THRESH`` 0 failed both the descriptor readback and
-       the dump comparison of this test.
+       the dump comparison of this test. The channels hold their code
+       rates, so the epoch is placed 333 frames after the predicted third
+       dump of the last channel.
      - CI
-     - Pass, seeds 1 and 2 (3,328,841 cycles)
+     - Pass, seeds 1 and 2 (3,314,435 and 3,311,621 cycles)
    * - ``acq_no_free_channel``
      - The only pooled channel is tracking: hand-off failure status,
        ``HANDOFF_FAIL`` and ``ACQ_DONE``, ``irq_o``, result registers
@@ -1497,9 +1512,10 @@ about an hour.
    * - ``acq_multi_dwell``
      - Three 10-period coherent sums over two captures per (pass, bin), one
        bin, the refinement on five pairs of fresh captures, hand-off and first
-       dumps, against the model and NumPy
+       dumps, against the model and NumPy. The run ends once the second
+       dump record of the hand-off channel is read.
      - CI
-     - Pass, seed 1 (3,584,351 cycles), every result register against the
+     - Pass, seed 1 (3,369,361 cycles), every result register against the
        model and NumPy over the 12 captures.
    * - ``acq_cold`` scenario
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking

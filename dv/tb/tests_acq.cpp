@@ -143,7 +143,7 @@ void test_handoff_spacing(Harness& harness, const RunOptions& options) {
 
   // The carrier loop runs in hardware; the code rate is held, because spacing 40 puts the
   // early and late taps 10 chips out, where the DLL has nothing to track
-  uint64_t last_start = 0;
+  uint64_t third_dump = 0;
   for (int k = 0; k < 3; k++) {
     AcqSearch search = short_search(k);
     search.config.handoff = true;
@@ -161,14 +161,18 @@ void test_handoff_spacing(Harness& harness, const RunOptions& options) {
     bench.check(outcome);
     expect_eq(harness, outcome.channel, 5 + k, "HO_CHANNEL");
     if (outcome.channel < 0) continue;
-    last_start = outcome.descriptor.start.start_count;
+    const Descriptor& desc = outcome.descriptor;
+    std::vector<uint64_t> dumps = predict_dumps(desc.start.start_count, desc.start.start_chip, desc.start.start_frac,
+                                                desc.update.code_rate, kShortLength, desc.start.start_epoch,
+                                                desc.update.int_len, 3);
+    third_dump = std::max(third_dump, dumps[2]);
     double error = start_error(harness, sats[k], outcome.descriptor);
     harness.log.info("spacing %d: channel %d, start error %+.3f chips", spacings[k], outcome.channel, error);
     expect_true(harness, std::fabs(error) < 0.5, "hand-off start phase more than half a chip from truth");
   }
 
-  // Track to an epoch and measure against truth
-  uint64_t epoch = std::max(last_start, harness.current_frame()) + 3 * kFramesPerMs;
+  // Track to an epoch just after the third dump of the last channel, which holds its code rate
+  uint64_t epoch = std::max(third_dump, harness.current_frame()) + 333;
   harness.set_epoch(epoch, 400000);
   run_until_frame(harness, epoch + 2000);
   harness.settle_and_check();
@@ -442,7 +446,15 @@ void test_multi_dwell(Harness& harness, const RunOptions& options) {
   expect_eq(harness, outcome.channel, 11, "HO_CHANNEL");
   bench.numpy_check(outcome, harness.generator.primary_code(sat));
   if (outcome.channel != 11) return;
-  run_until_frame(harness, outcome.descriptor.start.start_count + 3 * kFramesPerMs / 2);
+
+  // Track until the second dump's record is read, at most 1.5 ms from the start. The code loop runs in
+  // hardware and moves the rate from the first update on, so the second boundary is not predicted.
+  uint64_t limit = outcome.descriptor.start.start_count + 3 * kFramesPerMs / 2;
+  while (harness.current_frame() < limit &&
+         harness.matched_dumps[11].size() + harness.received_dumps[11].size() < 2) {
+    harness.run_frames(1000);
+  }
+  harness.log.info("second record of channel 11 read by frame %llu", (unsigned long long)harness.current_frame());
   harness.settle_and_check();
   require_dumps(harness, 11, 2);
 }

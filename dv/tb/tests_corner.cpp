@@ -342,7 +342,9 @@ void test_axi_error_meas(Harness& harness, const RunOptions& options) {
   require_matches(harness, 12 * 2, 0);
 }
 
-// Review: spacing 40, 1, 40 on a 10.23 Mcps memory code, prompt continuous
+// Review: spacing 40, 1, 40 on a 10.23 Mcps memory code, prompt continuous. Dumps 1 and 2 run at spacing
+// 40 and give the reference, then each spacing is armed in the integration before the one it applies to, so
+// the run ends with dump 4.
 void test_spacing(Harness& harness, const RunOptions& options) {
   bring_up(harness);
   int sat = add_memory_sat(harness, 21, 1800.0, 50.0, 4321.25);
@@ -356,15 +358,22 @@ void test_spacing(Harness& harness, const RunOptions& options) {
   desc.update.loop.aid_ratio = 27230;
   harness.write_descriptor(20, desc);
   harness.go(20);
-  for (int spacing : {1, 40}) {
-    harness.run_frames(2 * kFramesPerMs);
+
+  // The code loop moves the boundaries by far less than the 200 frames allowed after each
+  std::vector<uint64_t> boundaries = predict_dumps(start, desc.start.start_chip, desc.start.start_frac,
+                                                   desc.update.code_rate, 10230, 0, 1, 5);
+  const int spacings[2] = {1, 40};
+  for (int k = 0; k < 2; k++) {
+    run_to_frame(harness, boundaries[1 + k] + 200);
     UpdateGroup update = harness.shadow[20].update;
-    update.spacing = uint8_t(spacing);
+    update.spacing = uint8_t(spacings[k]);
     update.load_carr = false;
     update.load_code = false;
     harness.arm(20, update);
+    harness.log.info("spacing %d armed for the integration after frame %llu", spacings[k],
+                     (unsigned long long)boundaries[2 + k]);
   }
-  harness.run_frames(2 * kFramesPerMs);
+  run_to_frame(harness, boundaries[4] + 300);
   harness.settle_and_check();
   require_matches(harness, 5, 0);
 
@@ -409,7 +418,9 @@ void test_mixed_loops(Harness& harness, const RunOptions& options) {
   expect_true(harness, !dumps.empty() && dumps.back().lock.code, "code lock not held with mixed ownership");
 }
 
-// Review: stop, restart with another PRN and Doppler, hand the carrier loop back
+// Review: stop, restart with another PRN and Doppler, hand the carrier loop back. The hand-back is followed
+// by five integrations, so that a loop state lost in it would clear phase lock (three failing dumps with
+// LOCK_COUNT 3) before the last dump.
 void test_restart(Harness& harness, const RunOptions& options) {
   std::mt19937_64 rng(options.seed);
   bring_up(harness);
@@ -417,10 +428,16 @@ void test_restart(Harness& harness, const RunOptions& options) {
   int first = add_ca(harness, 14, 3200.0, 47.0, rng);
   int second = add_ca(harness, 22, -1750.0, 47.0, rng);
   uint64_t start = harness.current_frame() + 600;
-  harness.write_descriptor(40, track_descriptor(harness, first, start, 1, 5));
+  Descriptor first_desc = track_descriptor(harness, first, start, 1, 5);
+  harness.write_descriptor(40, first_desc);
   harness.go(40);
-  harness.run_frames(2 * kFramesPerMs);
+
+  // Stop in the second integration, once the first dump's update has merged
+  uint64_t first_dump = predict_dumps(start, first_desc.start.start_chip, first_desc.start.start_frac,
+                                      first_desc.update.code_rate, 1023, 0, 1, 1)[0];
+  run_to_frame(harness, first_dump + 200);
   harness.stop(40);
+  harness.log.info("stopped after the first dump at frame %llu", (unsigned long long)first_dump);
   expect_eq(harness, harness.apb.read(regmap::desc(40, kChCtrl)) & 3, 0, "CH_CTRL after stop");
   harness.run_frames(200);
 
@@ -458,21 +475,28 @@ void test_restart(Harness& harness, const RunOptions& options) {
   expect_true(harness, !dumps.empty() && dumps.back().lock.phase, "phase lock not reached after the hand-back");
 }
 
-// Review: both loops in firmware, lock and C/N0 still reported
+// Review: both loops in firmware, lock and C/N0 still reported. The first C/N0 window of four dumps
+// completes with the fifth dump, so the epoch follows that dump's update and the run ends with the sixth.
 void test_firmware_loops(Harness& harness, const RunOptions& options) {
   std::mt19937_64 rng(options.seed);
   bring_up(harness);
   harness.enable_time_base();
   int sat = add_ca(harness, 17, 900.0, 48.0, rng);
   uint64_t start = harness.current_frame() + 600;
-  harness.set_epoch(start + 6 * kFramesPerMs + 333, 400000);
   Descriptor desc = track_descriptor(harness, sat, start, 1, 6);
   desc.update.carr_mode = true;
   desc.update.code_mode = true;
   desc.update.loop.cn0_window = 4;
+
+  // Both rates are held, so the dumps fall where predicted
+  std::vector<uint64_t> dumps = predict_dumps(start, desc.start.start_chip, desc.start.start_frac,
+                                              desc.update.code_rate, 1023, 0, 1, 6);
+  harness.set_epoch(dumps[4] + 333, 400000);
   harness.write_descriptor(55, desc);
   harness.go(55);
-  harness.run_frames(600 + 7 * kFramesPerMs);
+  harness.log.info("fifth dump at frame %llu, epoch 333 frames later, sixth dump at %llu",
+                   (unsigned long long)dumps[4], (unsigned long long)dumps[5]);
+  run_to_frame(harness, dumps[5] + 300);
   harness.settle_and_check();
   require_matches(harness, 6, 1);
   if (!harness.matched_meas.empty()) {

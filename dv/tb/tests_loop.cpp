@@ -265,7 +265,9 @@ void test_top_weak_disc(Harness& harness, const RunOptions& options) {
     expect_true(harness, harness.go(c), "go refused");
   }
   harness.log.info("%d channels at 25 dB-Hz started for sample %llu", channels, (unsigned long long)start);
-  run_to_frame(harness, start + 5 * kFramesPerMs + 200);
+
+  // Every channel dumps first within 1 ms of the start, so 4 ms give the four dumps per channel compared below
+  run_to_frame(harness, start + 4 * kFramesPerMs + 200);
   harness.settle_and_check();
 
   // Replay each channel's correlations through the double-precision loop. PD and FD are
