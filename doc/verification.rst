@@ -798,9 +798,10 @@ the model, so a pass includes that comparison.
        release, a read in the first cycle after reset, reset values of
        registers written before the reset, ``CH_CTRL`` of the channels
        that were active, a descriptor written and read back after the
-       reset, tracking afterwards
+       reset, tracking afterwards until three dump records match (at most
+       2 ms)
      - CI
-     - Pass, seed 4
+     - Pass, seeds 4 and 5 (606,314 and 871,448 cycles)
    * - ``top_pps_mark``
      - ``pps_o`` compared with the model's time base in every cycle for
        four PPS sequences (both sides of the ``c + 8`` rule, a one-cycle
@@ -1027,9 +1028,10 @@ the model, so a pass includes that comparison.
      - Pass, seed 1
    * - ``reset_soft_track``
      - Tracking soft reset in mid-traffic, descriptor access right after
-       it, descriptors kept, restart
+       it, descriptors kept, restart of two channels, which track until
+       three more dump records match (at most 2 ms)
      - CI
-     - Pass, seed 1
+     - Pass, seeds 1 and 2 (1,322,252 and 1,149,302 cycles)
    * - ``reset_soft_track_edge``
      - Tracking soft reset that completes between the read stages of
        twelve channels dumping on one sample, so the dumps at or before
@@ -1046,15 +1048,18 @@ the model, so a pass includes that comparison.
      - Pass, seeds 1 and 2
    * - ``reset_soft_ring``
      - Dump ring soft reset with bursts in flight, ring register access
-       right after it, later records match
+       right after it, later records match. The channels track until 12
+       records after the reset match (at most 2 ms).
      - CI
-     - Pass, seed 1. The reset came with one burst outstanding.
+     - Pass, seeds 1 and 2 (562,191 and 557,487 cycles). The reset came
+       with one burst outstanding.
    * - ``reset_soft_acq``
      - Acquisition soft reset of an idle engine while channels track:
        ``ACQ_CODE_LEN`` kept, access right after the reset, tracking
-       records unaffected
+       records unaffected. The channels track until six dump records match
+       (at most 2 ms).
      - CI
-     - Pass, seed 1
+     - Pass, seeds 1 and 2 (852,275 and 876,305 cycles)
    * - ``top_meas_hold``
      - Epochs at 100 Hz with every write address stalled from before the
        first epoch to after the second, so the latch is held at the second:

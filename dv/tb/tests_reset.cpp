@@ -1,5 +1,6 @@
 // Hard and soft resets under traffic
 
+#include <algorithm>
 #include <cstdio>
 #include <random>
 
@@ -40,6 +41,16 @@ void start_traffic(Harness& harness, int count, uint64_t seed) {
 void wait_for_bursts(Harness& harness) {
   bool busy = harness.env.run_until([&] { return harness.axi.outstanding() > 0; }, 2 * 12 * kFramesPerMs);
   if (!busy) harness.log.error("no write traffic to reset into");
+}
+
+// Run until the dump records that a check counts have matched, within the frames allowed
+void run_until_matched(Harness& harness, uint64_t count, uint64_t frames) {
+  uint64_t end = harness.current_frame() + frames;
+  while (harness.dump_matches < count && harness.current_frame() < end) {
+    harness.run_frames(std::min<uint64_t>(1000, end - harness.current_frame()));
+  }
+  harness.log.info("%llu dump records matched at frame %llu", (unsigned long long)harness.dump_matches,
+                   (unsigned long long)harness.current_frame());
 }
 
 void expect_quiet_outputs(Harness& harness, const char* when) {
@@ -114,7 +125,7 @@ void test_reset_hard(Harness& harness, const RunOptions& options) {
   harness.configure_rings(0x8000'0000ull, 256, 0x9000'0000ull, 8);
   harness.enable_time_base();
   start_traffic(harness, 2, options.seed + 1);
-  harness.run_frames(2 * kFramesPerMs + 2000);
+  run_until_matched(harness, matched_before + 3, 2 * kFramesPerMs + 2000);
   harness.settle_and_check();
   if (harness.dump_matches < matched_before + 3) harness.log.error("too few dumps matched after the hard reset");
 }
@@ -152,7 +163,7 @@ void test_reset_soft_track(Harness& harness, const RunOptions& options) {
   harness.log.info("restart after the tracking soft reset");
   uint64_t matched = harness.dump_matches;
   start_traffic(harness, 2, options.seed + 5);
-  harness.run_frames(2 * kFramesPerMs + 2000);
+  run_until_matched(harness, matched + 3, 2 * kFramesPerMs + 2000);
   harness.settle_and_check();
   if (harness.discarded != 0) harness.log.error("%llu dumps discarded", (unsigned long long)harness.discarded);
   if (harness.dump_matches < matched + 3) harness.log.error("too few dumps matched after the soft reset");
@@ -231,7 +242,7 @@ void test_reset_soft_ring(Harness& harness, const RunOptions& options) {
 
   // The measurement ring runs on through the reset
   uint64_t matched = harness.dump_matches;
-  harness.run_frames(2 * kFramesPerMs);
+  run_until_matched(harness, matched + 12, 2 * kFramesPerMs);
   harness.settle_and_check();
   if (harness.dump_matches < matched + 12) harness.log.error("too few dumps matched after the ring reset");
 }
@@ -249,7 +260,7 @@ void test_reset_soft_acq(Harness& harness, const RunOptions& options) {
   expect_eq(harness, harness.apb.read(0x508), 1023, "ACQ_CODE_LEN kept through the acquisition soft reset");
   harness.apb.max_access_cycles = 66;
   expect_eq(harness, harness.apb.read(kSoftReset), 0, "SOFT_RESET after the access");
-  harness.run_frames(2 * kFramesPerMs);
+  run_until_matched(harness, 6, 2 * kFramesPerMs);
   harness.settle_and_check();
   if (harness.dump_matches < 6) harness.log.error("too few dumps matched around the acquisition reset");
 }
