@@ -1070,14 +1070,16 @@ the model, so a pass includes that comparison.
        fires 34 cycles before the band-0 strobe of the second epoch, and
        the run stops there.
    * - ``top_blank_int``
-     - Blanker set to blank every sample of the fifth 1 ms integration of
+     - Blanker set to blank every sample of the fourth 1 ms integration of
        a locked channel: ``BLANK_COUNT`` against the model, zero
        correlations and discriminators, zero-power bit, lock cleared, the
-       rates it ran under sent again, neighbours not zero power
+       rates it ran under sent again, neighbours not zero power. With
+       ``LOCK_COUNT`` 1 and a C/N0 window of two, dump 2 is the first with
+       phase, frequency and code lock, so it is the record before the
+       blanked one.
      - CI
-     - Pass, seeds 1 and 2 (2,531,611 and 2,892,757 cycles; 3,972,310 when
-       it blanked the seventh). 40,000 samples blanked, lock 111 before and
-       000 in the blanked record.
+     - Pass, seeds 1 and 2 (2,051,605 and 2,412,763 cycles). 40,000
+       samples blanked, lock 111 before and 000 in the blanked record.
    * - ``top_histogram``
      - Histogram of both bands read in the middle of three windows, with
        three band-0 strobes left out in the first: ``HIST_SEQ`` and all bins

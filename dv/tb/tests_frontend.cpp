@@ -45,7 +45,8 @@ void test_blank_integration(Harness& harness, const RunOptions& options) {
   Descriptor desc = track_descriptor(harness, sat, start, 1, 4);
   desc.update.code_mode = true;
 
-  // Lock from the first dumps, so that the zero-power dump has a lock to clear
+  // Lock from the first dumps, so that the zero-power dump has a lock to clear. With LOCK_COUNT 1 and a window
+  // of two, dump 2 is the first with phase, frequency and code lock, so the fourth integration is blanked.
   desc.update.loop.lock_count = 1;
   desc.update.loop.pli_thresh = 0x7FFF;
   desc.update.loop.fli_thresh = 0x7FFF;
@@ -53,19 +54,19 @@ void test_blank_integration(Harness& harness, const RunOptions& options) {
   desc.update.loop.cn0_on = 20 * 256;
   desc.update.loop.cn0_off = 15 * 256;
   std::vector<uint64_t> dumps = predict_dumps(start, desc.start.start_chip, desc.start.start_frac,
-                                              desc.update.code_rate, 1023, 0, 1, 6);
+                                              desc.update.code_rate, 1023, 0, 1, 5);
   harness.write_descriptor(0, desc);
   expect_true(harness, harness.go(0), "go refused");
 
-  // Blanker on for the whole fifth integration and off again after it
-  uint64_t first = dumps[3] + 1;
-  uint64_t last = dumps[4];
+  // Blanker on for the whole fourth integration and off again after it
+  uint64_t first = dumps[2] + 1;
+  uint64_t last = dumps[3];
   harness.log.info("blanking frames %llu to %llu", (unsigned long long)first, (unsigned long long)last);
   run_to_front_end_frame(harness, first);
   harness.write_front_end(0, kBlankCtrl, 1);
   run_to_front_end_frame(harness, last + 1);
   harness.write_front_end(0, kBlankCtrl, 0xFFFu << 16);
-  harness.run_frames(dumps[5] + 2000 - harness.current_frame());
+  harness.run_frames(dumps[4] + 2000 - harness.current_frame());
   harness.settle_and_check();
 
   // Counter against the model front end
