@@ -954,9 +954,13 @@ the model, so a pass includes that comparison.
      - Pass, seed 1 (2,210,567 cycles)
    * - ``top_mixed_ownership``
      - Carrier loop in firmware committing a rate every integration, code
-       loop in hardware, code lock held
+       loop in hardware, code lock held. Six rates commit on consecutive
+       boundaries, each armed 200 frames after the dump before its
+       boundary, and the run ends with the dump of the integration at the
+       sixth rate. Code lock is set when the first C/N0 window of four
+       dumps completes with the fifth dump.
      - CI
-     - Pass, seed 1
+     - Pass, seeds 1 and 2 (2,990,476 and 3,351,628 cycles)
    * - ``top_restart``
      - Stop, restart on another PRN and Doppler, carrier loop taken into
        firmware and handed back, first dump at the new rate, phase lock.

@@ -389,7 +389,8 @@ void test_spacing(Harness& harness, const RunOptions& options) {
   }
 }
 
-// Review: carrier loop in firmware committing every integration, code loop in hardware
+// Review: carrier loop in firmware committing every integration, code loop in hardware. Code lock is set when
+// the first C/N0 window of four dumps completes with the fifth dump, and the run has at least seven.
 void test_mixed_loops(Harness& harness, const RunOptions& options) {
   std::mt19937_64 rng(options.seed);
   bring_up(harness);
@@ -402,16 +403,23 @@ void test_mixed_loops(Harness& harness, const RunOptions& options) {
   harness.write_descriptor(33, desc);
   harness.go(33);
   int32_t rate = int32_t(harness.generator.carrier_rate_word(sat));
-  harness.run_frames(600 + kFramesPerMs / 2);
+
+  // Commit on six boundaries in a row, from the first when it is at least 2,200 frames after the start, and
+  // end with the dump of the integration that runs at the sixth rate. The code loop moves the boundaries by
+  // far less than the 200 frames allowed after each.
+  std::vector<uint64_t> boundaries = predict_dumps(start, desc.start.start_chip, desc.start.start_frac,
+                                                   desc.update.code_rate, 1023, 0, 1, 8);
+  int first = boundaries[0] >= start + 2200 ? 0 : 1;
   for (int k = 0; k < 6; k++) {
+    run_to_frame(harness, k + first == 0 ? start + 200 : boundaries[k + first - 1] + 200);
     UpdateGroup update = harness.shadow[33].update;
     update.carr_rate = rate + int32_t(rng() % 201) - 100;
     update.load_carr = true;
     update.load_code = false;
     harness.arm(33, update);
-    harness.run_frames(kFramesPerMs);
   }
-  harness.run_frames(kFramesPerMs);
+  harness.log.info("six rates armed for the boundaries from frame %llu", (unsigned long long)boundaries[first]);
+  run_to_frame(harness, boundaries[first + 6] + 300);
   harness.settle_and_check();
   require_matches(harness, 6, 0);
   const auto& dumps = harness.matched_dumps[33];
