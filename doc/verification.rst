@@ -956,8 +956,9 @@ the model, so a pass includes that comparison.
      - Carrier loop in firmware committing a rate every integration, code
        loop in hardware, code lock held. Six rates commit on consecutive
        boundaries, each armed 200 frames after the dump before its
-       boundary, and the run ends with the dump of the integration at the
-       sixth rate. Code lock is set when the first C/N0 window of four
+       boundary (the first 200 frames after the start when the first
+       boundary is at least 2,200 frames after it), and the run ends with
+       the dump of the integration at the sixth rate. Code lock is set when the first C/N0 window of four
        dumps completes with the fifth dump.
      - CI
      - Pass, seeds 1 and 2 (2,990,476 and 3,351,628 cycles)
