@@ -958,8 +958,9 @@ the model, so a pass includes that comparison.
        boundaries, each armed 200 frames after the dump before its
        boundary (the first 200 frames after the start when the first
        boundary is at least 2,200 frames after it), and the run ends with
-       the dump of the integration at the sixth rate. Code lock is set when the first C/N0 window of four
-       dumps completes with the fifth dump.
+       the dump of the integration at the sixth rate. Code lock is set
+       when the first C/N0 window of four dumps completes with the fifth
+       dump.
      - CI
      - Pass, seeds 1 and 2 (2,990,476 and 3,351,628 cycles)
    * - ``top_restart``
