@@ -923,9 +923,10 @@ the model, so a pass includes that comparison.
        release, a read in the first cycle after reset, reset values of
        registers written before the reset, ``CH_CTRL`` of the channels
        that were active, a descriptor written and read back after the
-       reset, tracking afterwards
+       reset, tracking afterwards until three dump records match (at most
+       2 ms)
      - CI
-     - Pass, seed 4
+     - Pass, seeds 4 and 5 (606,314 and 871,448 cycles)
    * - ``top_pps_mark``
      - ``pps_o`` compared with the model's time base in every cycle for
        four PPS sequences (both sides of the ``c + 8`` rule, a one-cycle
@@ -1000,9 +1001,12 @@ the model, so a pass includes that comparison.
    * - ``top_weak_disc``
      - 24 C/A channels at 25 dB-Hz with 1 ms integrations: ``PD``, ``FD``
        and ``CD`` of each record against the double-precision loop on the
-       same correlations, within bounds from the CORDIC's truncation
+       same correlations, within bounds from the CORDIC's truncation. Every
+       channel dumps first within 1 ms of its start, so the run ends 4 ms
+       after the start with the four dumps per channel that the test needs.
      - CI
-     - Pass, seeds 1 and 2 (2.43 M cycles), worst ``PD`` error 9.78 LSB
+     - Pass, seed 1 (1,948,506 cycles, 97 dumps compared), worst ``PD``
+       error 9.78 LSB
    * - ``top_fli_thresh``
      - Frequency lock against ``FLI_THRESH`` apart from ``PLI_THRESH``
        (``ARM`` that lowers ``FLI_THRESH``, ``PLI_THRESH`` of 0, ``ARM``
@@ -1067,24 +1071,40 @@ the model, so a pass includes that comparison.
      - Pass, seed 1
    * - ``top_spacing``
      - Spacing 40, 1, 40 on a 10.23 Mcps memory code with the prompt
-       continuous
+       continuous. Dumps 1 and 2 run at spacing 40 and give the reference.
+       Spacing 1 is armed after dump 1 and applies to the third
+       integration, spacing 40 is armed after dump 2 and applies to the
+       fourth, and the run ends with dump 4.
      - CI
-     - Pass, seed 1
+     - Pass, seed 1 (2,210,567 cycles)
    * - ``top_mixed_ownership``
      - Carrier loop in firmware committing a rate every integration, code
-       loop in hardware, code lock held
+       loop in hardware, code lock held. Six rates commit on consecutive
+       boundaries, each armed 200 frames after the dump before its
+       boundary (the first 200 frames after the start when the first
+       boundary is at least 2,200 frames after it), and the run ends with
+       the dump of the integration at the sixth rate. Code lock is set
+       when the first C/N0 window of four dumps completes with the fifth
+       dump.
      - CI
-     - Pass, seed 1
+     - Pass, seeds 1 and 2 (2,990,476 and 3,351,628 cycles)
    * - ``top_restart``
      - Stop, restart on another PRN and Doppler, carrier loop taken into
-       firmware and handed back, first dump at the new rate, phase lock
+       firmware and handed back, first dump at the new rate, phase lock.
+       The first channel is stopped 200 frames after its first dump. Five
+       integrations follow the hand-back, so that a hand-back that lost the
+       loop state would clear phase lock (three failing dumps at
+       ``LOCK_COUNT`` 3) before the last dump.
      - CI
-     - Pass, seed 1
+     - Pass, seeds 1 and 2 (4,445,485 and 4,806,637 cycles)
    * - ``top_fw_loops``
-     - Both loops in firmware, lock and C/N0 in the measurement record
+     - Both loops in firmware, lock and C/N0 in the measurement record.
+       The first C/N0 window of four dumps completes with the fifth dump,
+       so the epoch is placed 333 frames after it and the run ends with
+       the sixth dump.
      - CI
-     - Pass, seed 1. Lock and C/N0 in the measurement record match the
-       model.
+     - Pass, seeds 1 and 2 (2,510,456 and 2,871,614 cycles). Lock and C/N0
+       in the measurement record match the model.
    * - ``top_arm_stop``
      - Arm, refused update-group write, stop, rewrite and restart
      - CI
@@ -1139,9 +1159,10 @@ the model, so a pass includes that comparison.
      - Pass, seed 1
    * - ``reset_soft_track``
      - Tracking soft reset in mid-traffic, descriptor access right after
-       it, descriptors kept, restart
+       it, descriptors kept, restart of two channels, which track until
+       three more dump records match (at most 2 ms)
      - CI
-     - Pass, seed 1
+     - Pass, seeds 1 and 2 (1,322,252 and 1,149,302 cycles)
    * - ``reset_soft_track_edge``
      - Tracking soft reset that completes between the read stages of
        twelve channels dumping on one sample, so the dumps at or before
@@ -1158,15 +1179,18 @@ the model, so a pass includes that comparison.
      - Pass, seeds 1 and 2
    * - ``reset_soft_ring``
      - Dump ring soft reset with bursts in flight, ring register access
-       right after it, later records match
+       right after it, later records match. The channels track until 12
+       records after the reset match (at most 2 ms).
      - CI
-     - Pass, seed 1. The reset came with one burst outstanding.
+     - Pass, seeds 1 and 2 (562,191 and 557,487 cycles). The reset came
+       with one burst outstanding.
    * - ``reset_soft_acq``
      - Acquisition soft reset of an idle engine while channels track:
        ``ACQ_CODE_LEN`` kept, access right after the reset, tracking
-       records unaffected
+       records unaffected. The channels track until six dump records match
+       (at most 2 ms).
      - CI
-     - Pass, seed 1
+     - Pass, seeds 1 and 2 (852,275 and 876,305 cycles)
    * - ``top_meas_hold``
      - Epochs at 100 Hz with every write address stalled from before the
        first epoch to after the second, so the latch is held at the second:
@@ -1177,14 +1201,16 @@ the model, so a pass includes that comparison.
        fires 34 cycles before the band-0 strobe of the second epoch, and
        the run stops there.
    * - ``top_blank_int``
-     - Blanker set to blank every sample of the fifth 1 ms integration of
+     - Blanker set to blank every sample of the fourth 1 ms integration of
        a locked channel: ``BLANK_COUNT`` against the model, zero
        correlations and discriminators, zero-power bit, lock cleared, the
-       rates it ran under sent again, neighbours not zero power
+       rates it ran under sent again, neighbours not zero power. With
+       ``LOCK_COUNT`` 1 and a C/N0 window of two, dump 2 is the first with
+       phase, frequency and code lock, so it is the record before the
+       blanked one.
      - CI
-     - Pass, seeds 1 and 2 (2,531,611 and 2,892,757 cycles; 3,972,310 when
-       it blanked the seventh). 40,000 samples blanked, lock 111 before and
-       000 in the blanked record.
+     - Pass, seeds 1 and 2 (2,051,605 and 2,412,763 cycles). 40,000
+       samples blanked, lock 111 before and 000 in the blanked record.
    * - ``top_histogram``
      - Histogram of both bands read in the middle of three windows, with
        three band-0 strobes left out in the first: ``HIST_SEQ`` and all bins
@@ -1584,9 +1610,11 @@ about an hour.
        (9,000 to 11,000) apart from ``PLI_THRESH`` (3,277) and
        ``LOCK_COUNT`` 2, so that frequency lock shows in the dumps. A model
        that wrote ``FLI_THRESH`` 0 failed both the descriptor readback and
-       the dump comparison of this test.
+       the dump comparison of this test. The channels hold their code
+       rates, so the epoch is placed 333 frames after the predicted third
+       dump of the last channel.
      - CI
-     - Pass, seeds 1 and 2 (3,328,841 cycles)
+     - Pass, seeds 1 and 2 (3,314,435 and 3,311,621 cycles)
    * - ``acq_no_free_channel``
      - The only pooled channel is tracking: hand-off failure status,
        ``HANDOFF_FAIL`` and ``ACQ_DONE``, ``irq_o``, result registers
@@ -1623,9 +1651,10 @@ about an hour.
    * - ``acq_multi_dwell``
      - Three 10-period coherent sums over two captures per (pass, bin), one
        bin, the refinement on five pairs of fresh captures, hand-off and first
-       dumps, against the model and NumPy
+       dumps, against the model and NumPy. The run ends once the second
+       dump record of the hand-off channel is read.
      - CI
-     - Pass, seed 1 (3,584,351 cycles), every result register against the
+     - Pass, seed 1 (3,369,361 cycles), every result register against the
        model and NumPy over the 12 captures.
    * - ``acq_cold`` scenario
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking
