@@ -11,7 +11,7 @@ cover: mode cover
 cover: depth 32
 
 [engines]
-prove: abc pdr
+prove: abc orpos; pdr
 cover: smtbmc yices
 
 [script]

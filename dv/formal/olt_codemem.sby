@@ -11,8 +11,8 @@ data: mode bmc
 data: depth 24
 
 [engines]
-order: abc pdr
-data: smtbmc bitwuzla
+order: abc orpos; pdr
+data: abc bmc3
 
 [script]
 order: read_slang -DSYNTHESIS --top olt_codemem_fv -I rtl/common rtl/olt_pkg.sv dv/formal/olt_ram_1p_fv.sv rtl/codemem/olt_code_arbiter.sv rtl/codemem/olt_codemem.sv dv/formal/olt_codemem_fv.sv

@@ -8,7 +8,7 @@ timeout 600
 mode prove
 
 [engines]
-abc pdr
+abc orpos; pdr
 
 [script]
 read_slang -DSYNTHESIS --top olt_dfe_requant_fv -I rtl/common rtl/olt_pkg.sv rtl/dfe/olt_dfe_pkg.sv rtl/dfe/olt_dfe_requant.sv dv/formal/olt_dfe_requant_fv.sv

@@ -14,7 +14,7 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-order: abc pdr
+order: abc orpos; pdr
 split: smtbmc bitwuzla
 cover: smtbmc yices
 

@@ -11,8 +11,8 @@ mode prove
 addr: depth 4
 
 [engines]
-write: abc pdr
-response: abc pdr
+write: abc orpos; pdr
+response: abc orpos; pdr
 addr: smtbmc bitwuzla
 
 [script]

@@ -13,8 +13,8 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-prove: abc pdr
-meas: abc pdr
+prove: abc orpos; pdr
+meas: abc orpos; pdr
 cover: smtbmc yices
 
 [script]

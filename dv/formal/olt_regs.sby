@@ -8,7 +8,7 @@ timeout 600
 mode prove
 
 [engines]
-abc pdr
+abc orpos; pdr
 
 [script]
 read_slang -DSYNTHESIS --top olt_regs_fv -I rtl/common rtl/olt_pkg.sv rtl/regs/olt_regs_pkg.sv rtl/regs/olt_regs.sv dv/formal/olt_regs_fv.sv
