@@ -12,7 +12,9 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SUITES = os.path.join(ROOT, "dv", "tests")
-SOURCES = ["rtl", "dv", "sw", "Makefile"]
+# The unit benches bind in the formal checkers named here, so they are hashed though dv/formal is not
+SOURCES = ["rtl", "dv", "sw", "Makefile", "dv/formal/dma_bind.sv", "dv/formal/dma_record_bind.sv",
+           "dv/formal/olt_unit_sva.sv", "dv/formal/platform_bind.sv"]
 NOT_TESTED = ["dv/formal", "dv/mutants", "dv/gates"]
 
 

@@ -2,14 +2,20 @@
 """Run the DMA, platform and hand-off benches with the formal checkers bound in."""
 
 import argparse
+import json
 import pathlib
 import re
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import results_path, source_digest  # noqa: E402
 
 DMA_TESTS = ["regs", "basic", "coalesce", "meas_timing", "error", "reset", "stress", "room_edge"]
+
+# Unit test targets of make test whose benches carry the checkers, and the folders they build in
+STAGE_RUNS = {"dma": ("test-dma", "dma/obj"), "platform": ("platform_test", "platform/tb")}
 
 PLATFORM_SOURCES = [
     "-f", "rtl/olt_regs.f", "rtl/time/olt_time_pkg.sv", "rtl/time/olt_time_seq.sv",
@@ -51,41 +57,101 @@ def run(name, command, log, passed):
     return ok
 
 
+def stage_record(test_build):
+    """Return the record of make test if it was made on the present sources, else None with the reason."""
+    path = pathlib.Path(results_path(str(test_build)))
+    if not path.exists():
+        return None, f"{path} does not exist"
+    record = json.loads(path.read_text())
+    if record.get("digest") != source_digest(str(ROOT)):
+        return None, f"{path} was made on other sources"
+    return record, ""
+
+
+def dma_stage_tests():
+    """Return the tests that test-dma runs, from DMA_TESTS in dv/unit/dma/dma.mk."""
+    match = re.search(r"^DMA_TESTS\s*:?=(.*)$", (ROOT / "dv/unit/dma/dma.mk").read_text(), re.M)
+    return match.group(1).split() if match else []
+
+
+def read_stage(bench, record, reason, seed, test_build):
+    """Take a bench's run from the record of make test; return the check result and the bench folder."""
+    test, folder = STAGE_RUNS[bench]
+    if record is None:
+        print(f"formal_unit_sva: {bench}: no usable record of make test ({reason}); run make test first, "
+              "or pass FORMAL_OWN_RUNS=1 to build and run the bench here")
+        return [False], None
+    if bench == "dma":
+        missing = sorted(set(DMA_TESTS) - set(dma_stage_tests()))
+        if missing:
+            print(f"formal_unit_sva: dma: test-dma does not run {' '.join(missing)}")
+            return [False], None
+    runs = [run for run in record["runs"] if run["kind"] == "make" and run["name"] == test
+            and seed in run["seeds"]]
+    if not runs:
+        print(f"formal_unit_sva: {bench}: make test did not run {test} at seed {seed}")
+        return [False], None
+    ok = all(run["status"] == "pass" for run in runs)
+    names = DMA_TESTS if bench == "dma" else [bench]
+    for name in names:
+        print(f"formal_unit_sva: {bench} {name} {'PASS' if ok else 'FAIL'} (read from {test} seed {seed} "
+              f"in make test, status {runs[0]['status']})", flush=True)
+    return [ok] * len(names), test_build / folder
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal/unit_sva")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--rtl", default="rtl", help="RTL tree to build, a copy for fault runs")
     parser.add_argument("--bench", choices=["dma", "platform", "handoff", "all"], default="all")
+    parser.add_argument("--test-build", default="build", help="build folder of make test, which holds its record")
+    parser.add_argument("--own-runs", action="store_true",
+                        help="build and run the DMA and platform benches here instead of reading make test's runs")
     args = parser.parse_args()
 
     build_dir = pathlib.Path(args.build).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
     rtl = pathlib.Path(args.rtl)
+    own_runs = args.own_runs or args.rtl != "rtl"
+    test_build = (ROOT / args.test_build).resolve()
+    record, reason = (None, "") if own_runs else stage_record(test_build)
     results = []
 
     benches = []
 
-    # Build the DMA bench with the ring, write manager and record checkers
+    # Check the DMA bench with the ring, write manager and record checkers
     if args.bench in ("dma", "all"):
-        benches.append(build_dir / "dma")
-        results.extend(run_dma(args, build_dir, rtl))
+        if own_runs:
+            benches.append(("dma", build_dir / "dma"))
+            results.extend(run_dma(args, build_dir, rtl))
+        else:
+            checks, folder = read_stage("dma", record, reason, args.seed, test_build)
+            results.extend(checks)
+            if folder:
+                benches.append(("dma", folder))
 
-    # Build the platform bench with the arbiter, code SRAM and register file checkers
+    # Check the platform bench with the arbiter, code SRAM and register file checkers
     if args.bench in ("platform", "all"):
-        benches.append(build_dir / "platform")
-        results.extend(run_platform(args, build_dir, rtl))
+        if own_runs:
+            benches.append(("platform", build_dir / "platform"))
+            results.extend(run_platform(args, build_dir, rtl))
+        else:
+            checks, folder = read_stage("platform", record, reason, args.seed, test_build)
+            results.extend(checks)
+            if folder:
+                benches.append(("platform", folder))
 
     # Build the hand-off bench with its ownership checker
     if args.bench in ("handoff", "all"):
-        benches.append(build_dir / "handoff")
+        benches.append(("handoff", build_dir / "handoff"))
         results.extend(run_handoff(args, build_dir, rtl))
 
     # Check that the checkers were bound in
-    for bench in benches:
+    for name, bench in benches:
         text = "".join(p.read_text(errors="ignore") for p in bench.glob("*.h"))
         found = sorted(set(CHECKER.findall(text)))
-        print(f"formal_unit_sva: {bench.name} checkers bound: {', '.join(found) or 'none'}")
+        print(f"formal_unit_sva: {name} checkers bound in {bench}: {', '.join(found) or 'none'}")
         if not found:
             results.append(False)
 
