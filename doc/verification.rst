@@ -162,7 +162,8 @@ lists every run with its result and a hash of the sources. ``make mutants``
 reads it to skip the clean run of a test that already passed on the same
 sources, and reads the coverage data of the tracking cases to run each
 tracking mutant only against the cases that execute its line (see
-``dv/mutants/README.rst``).
+``dv/mutants/README.rst``). ``make formal`` reads the runs of ``test-dma``
+and ``platform_test`` from it, whose benches carry the formal checkers.
 
 Harness speed
 -------------
@@ -677,6 +678,120 @@ tracking test. One pair of ``olt_sim --test acq_multi_dwell --seed 1``
 (3,584,359 cycles in both, cores 4 and 5) took 59.1 s of CPU time with the
 gates and 101.0 s without, 58 %. The other tests were not timed, so the
 saving over the whole test stage is not known.
+
+Formal and mutant stages
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make formal`` spends nearly all of its time in a few ``pdr`` tasks and,
+before the change below, in building and running the DMA and platform
+testbenches a second time. Each proof task was timed from its SymbiYosys
+log (``build/formal/<file>_<task>/logfile.txt``, process time), and the
+whole stage with ``/usr/bin/time``, on two workers while layout runs kept
+the machine at a load average of 17 to 22 on 8 cores. Under that load the
+same task with the same engine varied by up to 70 % between runs (the APB
+window task took 88 s and 149 s), so only large differences count. The
+CPU times of the tasks whose engine changed, after from the passing run
+in the last table:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 20 20
+
+   * - Task
+     - Engine, before and after
+     - CPU time before
+     - CPU time after
+   * - ``olt_dma_axi:response`` (12 assertions)
+     - ``abc pdr``, ``abc orpos; pdr``
+     - 226 s
+     - 58 s
+   * - ``olt_dma_axi:write`` (12 assertions)
+     - ``abc pdr``, ``abc orpos; pdr``
+     - 121 s
+     - 49 s
+   * - ``olt_handoff:prove`` (17 assertions)
+     - ``abc pdr``, ``abc orpos; pdr``
+     - 64 s
+     - 37 s
+   * - ``olt_codemem:data`` (24 cycles)
+     - ``smtbmc bitwuzla``, ``abc bmc3``
+     - 67 s
+     - 14 s
+   * - Seven small ``pdr`` tasks
+     - ``abc pdr``, ``abc orpos; pdr``
+     - 46 s
+     - 48 s
+
+The properties, the depths of the bounded proofs and the unbounded modes
+are unchanged (see the formal proofs in the design documents, Engines).
+``pdr`` on several outputs works through them one at a time with a time
+limit on each and restarts, which on the AXI response task cost 958,254
+SAT calls against 348,006 for the same proof with the outputs ORed
+together (``yosys-abc`` on the task's model with the command that
+SymbiYosys runs). A failing assertion is still named, because SymbiYosys replays
+the trace on the whole model. This was checked with a deliberately broken
+copy of the requantizer harness, in which ``rq_range_a`` was reported
+failed at step 3.
+
+The DMA and platform testbenches are now built with their checkers by
+``make test`` itself, and ``formal_unit_sva`` reads their runs from
+``build/test_results.json``. A run counts only if the record was made on
+the present sources, including the four checker files that the benches
+bind in, and shows ``test-dma`` and ``platform_test`` passed at
+``FORMAL_SEED``. A missing or stale record fails the step. The platform
+testbench now runs at the seed of ``make`` (``+verilator+seed``), where it
+used to run at Verilator's default seed, and it is built by a make rule, so
+a mutant row's build step and run step no longer call Verilator twice.
+``test-dma`` passed seeds 1 and 2 with the checkers, ``large_ring``
+included, and ``platform_test`` passed seed 1 (``python3 dv/run_tests.py``
+with a suite of these two targets).
+
+Tried and left as they were:
+
+- The replica and APB window tasks hold one assertion each. ``pdr`` with
+  structural flop priorities (``-y``) took 167 s of CPU time on
+  ``olt_acq_replica:keep`` (118 and 120 s without) and 186 s on
+  ``olt_apb_code:prove`` (88 to 149 s without). With CTG handling
+  (``-c``) ``olt_acq_replica:primed`` took 179 s (59 to 202 s without).
+  Without the anytime schedule ``primed`` had not finished after 194 s.
+- ``btor btormc`` on ``olt_dump_queue:bmc`` had reached depth 6 of 12
+  after 3 minutes, against 44 s for ``abc bmc3`` to depth 12.
+- Elaborating a task takes 1 s, and 8 s for the hand-off, so the tasks of
+  one file still elaborate on their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Before
+     - After
+   * - ``formal_proofs``, 104 properties
+     - about 14 min 20 s, 1,045 s CPU (sum over the tasks), all passed
+     - about 5 min 30 s, 564 s CPU (sum over the tasks), all passed
+   * - ``formal_unit_sva``, 10 checks
+     - 4 min 53 s, 294 s CPU, in a copy of the tree with an empty
+       compiler cache, all passed
+     - 12 s, 15 s CPU, all passed (the hand-off bench, whose build took
+       20 s with an empty cache)
+   * - ``make formal``
+     - not run as one command, the two steps add up to about 19 minutes
+       and 1,339 s CPU
+     - 5 min 43 s, 602 s CPU, all passed
+
+The first full run of ``make formal`` on the new engines failed:
+``olt_acq_replica:keep``, whose engine is unchanged, reached its 600 s limit
+at a load average of about 18, where the run before took 181 s and the next
+two runs 82 s and 129 s. ``pdr`` restarts its schedule on wall-clock time
+limits, so the work it does grows with the load. The run was repeated and
+passed as above. The same can happen in CI on a loaded machine.
+
+``make mutants UNITS="dma platform" MUTANT_JOBS=2`` ran the six DMA and
+platform rows against the benches with the checkers, with the record of
+``test-dma`` and ``platform_test``, and killed all six as before (47 s with
+the shared compiler cache already holding the unmutated objects). Each was
+killed by an assertion of the RTL or by the test's own check, not by a
+bound checker.
 
 Test plan
 ---------

@@ -36,13 +36,19 @@ Running the proofs
        of every file share two workers, the longest first, each in its own
        work folder.
    * - ``formal_unit_sva``
-     - Builds the DMA testbench (``dv/unit/dma``), the register file,
-       time base and code SRAM testbench (``dv/unit/platform``) and the
-       hand-off bench (``dv/formal/olt_handoff_tb.sv``) with the checkers
-       bound in, runs every DMA test, the platform test and 200,000 cycles
-       of the hand-off bench at ``FORMAL_SEED``, and fails on any assertion
-       failure, on a failing test and when a checker is missing from a
-       built model.
+     - Builds the hand-off bench (``dv/formal/olt_handoff_tb.sv``) with its
+       checker bound in and runs 200,000 cycles of it at ``FORMAL_SEED``.
+       The DMA testbench (``dv/unit/dma``) and the register file, time
+       base and code SRAM testbench (``dv/unit/platform``) carry their
+       checkers in ``make test`` already, so their runs are read from the
+       record of ``make test`` (``build/test_results.json``) instead of
+       being built and run again. The step fails when that record is
+       missing or was made on other sources, when ``test-dma`` or
+       ``platform_test`` did not pass at ``FORMAL_SEED``, when ``test-dma``
+       no longer runs every DMA test listed in the runner, on any
+       assertion failure or failing test, and when a checker is missing
+       from a built model. ``FORMAL_OWN_RUNS=1`` builds and runs the two
+       benches in the formal build folder instead.
    * - ``formal_handoff``
      - Part of the two steps above. Runs only the hand-off proofs and the
        hand-off bench, for work on the hand-off or the register port.
@@ -76,16 +82,24 @@ Engines
    * - Engine
      - Use
    * - ``abc pdr``
-     - Unbounded proofs of every safety property except those below
+     - Unbounded proofs of every safety property except those below. A
+       task with more than one assertion first ORs them into one output
+       (``abc orpos; pdr``), so that ``pdr`` builds one invariant for all of
+       them rather than cycling through the outputs with a time limit on
+       each. A failure still names its assertion, because SymbiYosys
+       replays the trace on the whole model. The replica and APB window
+       tasks hold one assertion each and run ``pdr`` alone
    * - ``smtbmc bitwuzla``
      - k-induction of depth 4 for the AXI address properties and of depth 6
        for the measurement record split, which carry 40-bit address
-       arithmetic that ``pdr`` handles slowly, and the bounded proof of the
-       code SRAM data properties (24 cycles from reset)
+       arithmetic that ``pdr`` handles slowly
    * - ``abc bmc3``
      - The bounded proofs of the dump queue (12 cycles from reset with two
        lanes, and 11 cycles from reset as the small queue), which
-       ``smtbmc`` takes over ten minutes to reach at those depths
+       ``smtbmc`` takes over ten minutes to reach at those depths, and of
+       the code SRAM data properties (24 cycles from reset), which
+       ``bmc3`` reached in 12 s of CPU time against 61 s for
+       ``smtbmc bitwuzla``
    * - ``smtbmc yices``
      - The cover tasks that show the bounds are reached
 
@@ -312,10 +326,10 @@ runs in the same call.
    * - ``cm_rsp_data_a``, ``cm_apb_data_a``
      - Code SRAM
      - A lane, acquisition or APB read returns the word last written over APB
-     - bitwuzla
+     - bmc3
      - 24 cycles
      - Pass
-     - 44 s
+     - 16 s
      - ``formal``
    * - ``regs_*`` (8 properties)
      - Register file
@@ -400,7 +414,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 121 s
+     - 58 s
      - ``formal``
    * - ``dma_outstanding_a``, ``dma_meas_first_a``, ``dma_resp_routed_a``
      - DMA AXI
@@ -410,7 +424,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 173 s
+     - 70 s
      - ``formal``
    * - ``dma_aw_fixed_a``, ``dma_aw_in_page_a``, ``dma_aw_as_granted_a``
      - DMA AXI
@@ -428,7 +442,7 @@ runs in the same call.
      - pdr
      - Unbounded
      - Pass
-     - 121 s
+     - 58 s
      - ``formal``
    * - ``dma_page_a``
      - DMA
@@ -622,7 +636,11 @@ runs in the same call.
      - 32 s
      - ``formal``
 
-The task times are those of the ``formal_proofs`` printout. The hand-off
+The task times are those of the ``formal_proofs`` printout. The rows of
+the AXI write manager and of the code SRAM data give the times of a full
+``make formal`` with the present engines, on two workers at a load average
+of about 15 on 8 cores, which passed all 104 properties and the 10 checks
+of ``formal_unit_sva`` in 5 minutes 43 seconds. The hand-off
 rows give the times of ``make formal_handoff`` after the register port was
 made to refuse writes to the channel that a hand-off holds. It passed all 23
 hand-off properties and its bench, and took 1 minute 39 seconds on six
