@@ -744,7 +744,12 @@ used to run at Verilator's default seed, and it is built by a make rule, so
 a mutant row's build step and run step no longer call Verilator twice.
 ``test-dma`` passed seeds 1 and 2 with the checkers, ``large_ring``
 included, and ``platform_test`` passed seed 1 (``python3 dv/run_tests.py``
-with a suite of these two targets).
+with a suite of these two targets). The checkers make the platform run
+about ten times slower: it took 153 s of CPU time with them and 15.6 s
+without (the bench of the tree before the change, run alone). The test
+stage therefore grows by about 140 s of CPU time, against about 270 s that
+``formal_unit_sva`` no longer spends on building and running that bench
+and the DMA bench.
 
 Tried and left as they were:
 
