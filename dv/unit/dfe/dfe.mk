@@ -6,9 +6,10 @@ DFE_RTL := rtl/olt_dfe.f $(wildcard rtl/dfe/*.sv)
 
 .PHONY: dfe_test dfe_notch_check dfe_test_build
 
+# dfe_test and dfe_notch_check can start together on two test workers, so the build holds a lock
 $(DFE_SIM): $(DFE_RTL) dv/unit/dfe/tb_dfe.cpp
 	@mkdir -p $(DFE_BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 --assert -O2 -CFLAGS -O1 \
+	flock $(DFE_BUILD)/.build.lock $(VERILATOR) --cc --exe --build -j 2 --assert -O2 -CFLAGS -O1 \
 	  --x-assign unique --x-initial unique -Mdir $(DFE_BUILD)/obj -o tb_dfe \
 	  -f rtl/olt_dfe.f dv/unit/dfe/tb_dfe.cpp --top-module olt_dfe > $(DFE_BUILD)/build.log
 
