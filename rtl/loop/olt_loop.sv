@@ -590,16 +590,62 @@ module olt_loop
   `OLT_ASSERT(csr_held_a, !(csr_rsp_q.ready && !csr_req_i.valid), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
+  // Copy the gated values on every edge of the free-running clock, as $past would. Each hold
+  // check then samples one bit instead of the wide stage registers, which Verilator would copy
+  // on every evaluation.
+  top_stage_t [LastStage:0] stage_last_q;
+  olt_dump_t dump_last_q;
+  logic [EpochWidth-1:0] prev_time_last_q;
+  logic signed [DiscWidth-1:0] phase_last_q;
+  logic signed [DiscWidth-1:0] freq_last_q;
+  logic signed [DiscWidth-1:0] code_last_q;
+  olt_hist_t hist_last_q;
+  olt_lock_state_t lock_last_q;
+  olt_loop_integ_t integ_last_q;
+  logic signed [RateWidth-1:0] carr_rate_last_q;
+  logic [RateWidth-1:0] code_rate_last_q;
+  olt_cordic_rsp_t cordic_rsp_last_q;
+
+  always_ff @(posedge clk_i) begin
+    stage_last_q <= stage_q;
+    dump_last_q <= dump_q;
+    prev_time_last_q <= prev_time_q;
+    phase_last_q <= phase_final;
+    freq_last_q <= freq_final;
+    code_last_q <= code_final;
+    hist_last_q <= hist_final;
+    lock_last_q <= lock_final;
+    integ_last_q <= integ_final;
+    carr_rate_last_q <= carr_rate;
+    code_rate_last_q <= code_rate;
+    cordic_rsp_last_q <= cordic_rsp;
+  end
+
+  // Compare each group with its copy. The results are public so that Verilator keeps them as
+  // signals and does not fold the wide compares back into the assertions.
+  logic top_held  /* verilator public_flat_rd */;
+  logic time_held  /* verilator public_flat_rd */;
+  logic disc_held  /* verilator public_flat_rd */;
+  logic lock_held  /* verilator public_flat_rd */;
+  logic filter_held  /* verilator public_flat_rd */;
+  logic cordic_held  /* verilator public_flat_rd */;
+
+  assign top_held = stage_q == stage_last_q && dump_q == dump_last_q;
+  assign time_held = prev_time_q == prev_time_last_q;
+  assign disc_held = phase_final == phase_last_q && freq_final == freq_last_q
+      && code_final == code_last_q && hist_final == hist_last_q;
+  assign lock_held = lock_final == lock_last_q;
+  assign filter_held = integ_final == integ_last_q && carr_rate == carr_rate_last_q
+      && code_rate == code_rate_last_q;
+  assign cordic_held = cordic_rsp == cordic_rsp_last_q;
+
   // Nothing in the pipeline moves on an edge that the gate held back
-  `OLT_ASSERT(gate_hold_top_a, $past(gate_en) || ($stable(stage_q) && $stable(dump_q)), clk_i,
-              rst_ni)
-  `OLT_ASSERT(gate_hold_time_a, $past(gate_en) || $stable(prev_time_q), clk_i, rst_ni)
-  `OLT_ASSERT(gate_hold_disc_a, $past(gate_en) || ($stable(phase_final) && $stable(freq_final)
-              && $stable(code_final) && $stable(hist_final)), clk_i, rst_ni)
-  `OLT_ASSERT(gate_hold_lock_a, $past(gate_en) || $stable(lock_final), clk_i, rst_ni)
-  `OLT_ASSERT(gate_hold_filter_a, $past(gate_en) || ($stable(integ_final) && $stable(carr_rate)
-              && $stable(code_rate)), clk_i, rst_ni)
-  `OLT_ASSERT(gate_hold_cordic_a, $past(gate_en) || $stable(cordic_rsp), clk_i, rst_ni)
+  `OLT_ASSERT(gate_hold_top_a, $past(gate_en) || top_held, clk_i, rst_ni)
+  `OLT_ASSERT(gate_hold_time_a, $past(gate_en) || time_held, clk_i, rst_ni)
+  `OLT_ASSERT(gate_hold_disc_a, $past(gate_en) || disc_held, clk_i, rst_ni)
+  `OLT_ASSERT(gate_hold_lock_a, $past(gate_en) || lock_held, clk_i, rst_ni)
+  `OLT_ASSERT(gate_hold_filter_a, $past(gate_en) || filter_held, clk_i, rst_ni)
+  `OLT_ASSERT(gate_hold_cordic_a, $past(gate_en) || cordic_held, clk_i, rst_ni)
   `OLT_ASSERT(gate_open_a, !(accept || (valid_q != '0)) || gate_en, clk_i, rst_ni)
 
   // Track in-flight channels and their age

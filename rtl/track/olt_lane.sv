@@ -619,9 +619,18 @@ module olt_lane
   assign count_slot_o = stage_slot[6];
   assign count_o = s6_start_sig.start_count;
 
-  `OLT_ASSERT(meas_epoch_frame_a, !meas_we_o || frame_line_i[2].epoch, clk_i, rst_ni)
-  `OLT_ASSERT(start_sample_a, !(p2_q.valid && p2_q.activate) || frame_line_i[2].count == ctx_start,
-              lane_clk, rst_ni)
+`ifndef SYNTHESIS
+  // Reduce the frame checks to one bit each, to avoid sampling the whole frame line on every
+  // evaluation. The bits are public so that Verilator keeps them as signals.
+  logic meas_epoch_frame  /* verilator public_flat_rd */;
+  logic start_sample  /* verilator public_flat_rd */;
+
+  assign meas_epoch_frame = !meas_we_o || frame_line_i[2].epoch;
+  assign start_sample = !(p2_q.valid && p2_q.activate) || frame_line_i[2].count == ctx_start;
+`endif
+
+  `OLT_ASSERT(meas_epoch_frame_a, meas_epoch_frame, clk_i, rst_ni)
+  `OLT_ASSERT(start_sample_a, start_sample, lane_clk, rst_ni)
   `OLT_ASSERT_NEVER(fill_and_rewind_a, p2_q.valid && s2_fill && s2_rewind_q, lane_clk, rst_ni)
 
 `ifndef SYNTHESIS

@@ -68,14 +68,19 @@ module olt_lane_check
 
   logic open_continue;
   logic [CountWidth-1:0] integration_length;
+  logic sample_once_ok  /* verilator public_flat_rd */;
+  logic integration_samples_ok  /* verilator public_flat_rd */;
 
   assign open_continue = s2_valid_i && s2_act_i && model_open_q[s2_slot_i] && !s2_activate_i;
   assign integration_length = s5_count_i - model_first_q[s5_slot_i] + 1;
 
-  `OLT_ASSERT(sample_once_a, !open_continue || s2_count_i == model_last_q[s2_slot_i] + 1, clk_i,
-              rst_ni)
-  `OLT_ASSERT(integration_samples_a,
-              !s5_dump_i || model_samples_q[s5_slot_i] == integration_length, clk_i, rst_ni)
+  // Reduce each check to one bit, to avoid sampling the model arrays on every evaluation. The
+  // bits are public so that Verilator does not fold the compares back into the assertions.
+  assign sample_once_ok = !open_continue || s2_count_i == model_last_q[s2_slot_i] + 1;
+  assign integration_samples_ok = !s5_dump_i || model_samples_q[s5_slot_i] == integration_length;
+
+  `OLT_ASSERT(sample_once_a, sample_once_ok, clk_i, rst_ni)
+  `OLT_ASSERT(integration_samples_a, integration_samples_ok, clk_i, rst_ni)
 
   // NCO phases move only by the rate of the advance, and never at a commit. The stage
   // registers do not carry the old phases, so the check keeps its own copies.
@@ -99,10 +104,17 @@ module olt_lane_check
     end
   end
 
+  logic carrier_continuous_ok  /* verilator public_flat_rd */;
+  logic code_continuous_ok  /* verilator public_flat_rd */;
+
   assign phase_expected = model_phase_q[6] + (s6_act_i ? model_carr_step_q[6] : '0);
   assign frac_expected  = model_frac_q[6] + (s6_act_i ? model_code_step_q[6] : '0);
 
-  `OLT_ASSERT(carrier_continuous_a, !s6_check_i || s6_phase_i == phase_expected, clk_i, rst_ni)
-  `OLT_ASSERT(code_continuous_a, !s6_check_i || s6_frac_i == frac_expected, clk_i, rst_ni)
+  // Reduce the phase checks to one bit
+  assign carrier_continuous_ok = !s6_check_i || s6_phase_i == phase_expected;
+  assign code_continuous_ok = !s6_check_i || s6_frac_i == frac_expected;
+
+  `OLT_ASSERT(carrier_continuous_a, carrier_continuous_ok, clk_i, rst_ni)
+  `OLT_ASSERT(code_continuous_a, code_continuous_ok, clk_i, rst_ni)
 
 endmodule

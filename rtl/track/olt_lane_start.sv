@@ -133,8 +133,16 @@ module olt_lane_start
   ));
   assign s6_count_we_o = !start_at_count_q;
 
+`ifndef SYNTHESIS
+  // Reduce the slot check to one bit, to avoid sampling the whole staging register on every
+  // evaluation. The bit is public so that Verilator keeps it as a signal.
+  logic stage_fields_held  /* verilator public_flat_rd */;
+
+  assign stage_fields_held = !s5_load_i || stage_i.slot == s5_slot_i;
+`endif
+
   `OLT_ASSERT(armed_write_read_a, !(armed_we_i && s4_commit_i && armed_slot_i == s4_slot_i), clk_i,
               rst_ni)
-  `OLT_ASSERT(stage_fields_held_a, !s5_load_i || stage_i.slot == s5_slot_i, clk_i, rst_ni)
+  `OLT_ASSERT(stage_fields_held_a, stage_fields_held, clk_i, rst_ni)
 
 endmodule

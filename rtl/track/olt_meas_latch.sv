@@ -156,9 +156,16 @@ module olt_meas_latch
 
   assign meas_rd_data_o = store_rdata[read_lane_q];
 
+`ifndef SYNTHESIS
+  // Reduce the sample check to one bit, to avoid sampling the lane inputs on every evaluation.
+  // The bit is public so that Verilator keeps it as a signal.
+  logic entry_one_sample  /* verilator public_flat_rd */;
+
+  assign entry_one_sample = !(filling_q && lane_we_i[0]) || lane_count_i == count_q;
+`endif
+
   // Every entry of one record comes from the epoch frame's sample
-  `OLT_ASSERT(entry_one_sample_a, !(filling_q && lane_we_i[0]) || lane_count_i == count_q, clk_i,
-              rst_ni)
+  `OLT_ASSERT(entry_one_sample_a, entry_one_sample, clk_i, rst_ni)
   `OLT_ASSERT(lanes_together_a, lane_we_i == '0 || lane_we_i == '1, clk_i, rst_ni)
   `OLT_ASSERT(read_while_held_a, !meas_rd_en_i || valid_q, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(port_shared_a, meas_rd_en_i && store_we != '0, clk_i, rst_ni)
