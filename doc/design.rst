@@ -90,15 +90,25 @@ package widths at every size, so every record and register field is laid
 out as in the full block. With fewer than eight lanes the unused code SRAM
 ports of ``olt_codemem`` are tied idle in ``olt_top``, and the loop engine,
 DMA and register file keep their 96-channel tables, of which only the first
-``12 x Lanes`` channels are used. The measurement record still has 96
-entries, which a reduced ``olt_ctx`` cannot supply, so a reduced ``olt_top``
-is built for lint and elaboration only and is not simulated.
+``12 x Lanes`` channels are used.
+
+The measurement record keeps its layout and its 96 entries at every size,
+so firmware and the ring size do not depend on the build. ``olt_top``
+passes ``12 x Lanes`` to ``olt_dma`` as its ``Channels`` parameter. The DMA
+reads only the entries of those channels from the measurement latch and
+writes every later entry as 32 zero bytes, with its valid bit in the header
+clear. A record therefore takes as many beats and bursts as in the full
+block. The reference model takes the channel count from the build and
+expects the same zero entries.
 
 The layout runs ``olt_ctx`` at ``Lanes = 1`` and ``olt_acq`` at
 ``Cells = 64`` (see the layout section of ``design/implementation.rst``).
 ``make lint`` checks both reduced units and a reduced ``olt_top``
 (``Lanes = 1``, ``Cells = 64``), and ``make elab`` elaborates that reduced
-top as well as the full one.
+top as well as the full one. ``make top_track_reduced`` runs ``top_track``
+on the reduced ``olt_top`` (``REDUCED_PARAMS``, by default ``Lanes=1
+Cells=64``), and ``SIM_PARAMS`` sets the parameters of any harness build
+(``make sim SIM_PARAMS="Lanes=1 Cells=64" BUILD=build/reduced``).
 
 Signals between units
 ---------------------

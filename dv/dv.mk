@@ -20,12 +20,16 @@ SIM_THREAD_FLAGS := $(if $(filter-out 1,$(SIM_THREADS)),--threads $(SIM_THREADS)
 # takes minutes
 SIM_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
-# Rebuild when the thread count or the optimization levels change
-SIM_CONFIG := threads=$(SIM_THREADS) $(SIM_OPT)
+# Top-level parameters of the design as name=value, empty for the full size
+SIM_PARAMS ?=
+SIM_PARAM_FLAGS := $(addprefix -G,$(SIM_PARAMS))
+
+# Rebuild when the thread count, the optimization levels or the parameters change
+SIM_CONFIG := threads=$(SIM_THREADS) $(SIM_OPT) $(SIM_PARAMS)
 $(shell mkdir -p $(SIM_DIR) && (echo '$(SIM_CONFIG)' | cmp -s - $(SIM_DIR)/config || echo '$(SIM_CONFIG)' > $(SIM_DIR)/config))
 
 SIM_CFLAGS := -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
-SIM_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique $(SIM_THREAD_FLAGS) \
+SIM_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique $(SIM_THREAD_FLAGS) $(SIM_PARAM_FLAGS) \
   -Wno-fatal -Wno-lint -Wno-style --output-groups 0 --top-module tb_top -Mdir $(SIM_DIR)/obj -o olt_sim \
   -CFLAGS "$(SIM_CFLAGS)" -MAKEFLAGS "$(SIM_OPT)"
 
@@ -59,6 +63,16 @@ latency_target: $(SIM_BIN)
 
 meas_target: $(SIM_BIN)
 	$(SIM_BIN) --test top_meas_latency --seed $(SEED)
+
+# One channel end to end on the reduced design (one lane, 64 cells), in a build folder of its own
+REDUCED_PARAMS ?= Lanes=1 Cells=64
+REDUCED_BUILD  ?= $(BUILD)/reduced
+
+.PHONY: top_track_reduced
+top_track_reduced:
+	@$(MAKE) --no-print-directory BUILD=$(REDUCED_BUILD) SIM_PARAMS="$(REDUCED_PARAMS)" sim
+	@echo "top_track_reduced: top_track seed $(SEED) with $(REDUCED_PARAMS)"
+	$(REDUCED_BUILD)/olt_sim --test top_track --seed $(SEED)
 
 # Harness against the reference model behind the pins, for checking the harness itself
 MODEL_SIM_SRCS := $(filter-out dv/tb/dut_bench.cpp dv/tb/selftest.cpp,$(wildcard dv/tb/*.cpp)) $(MODEL_SRCS)

@@ -294,7 +294,9 @@ module olt_top
   );
 
   // DMA rings
-  olt_dma u_dma (
+  olt_dma #(
+      .Channels(Lanes * NumSlots)
+  ) u_dma (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .srst_req_i     (srst_req[SrstMeasRing:SrstDumpRing]),

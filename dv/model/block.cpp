@@ -326,7 +326,7 @@ void Block::process_samples(uint64_t count, const std::array<Sample, kNumBands>&
     }
     merges.erase(merges.begin(), merges.upper_bound(count));
 
-    meas.entries[c].channel = static_cast<uint8_t>(c);
+    if (c < options_.channels) meas.entries[c].channel = static_cast<uint8_t>(c);
     if (r.measured) {
       meas.entries[c] = r.entry;
       meas.header.valid[c] = true;

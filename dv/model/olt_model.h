@@ -504,6 +504,8 @@ struct Options {
   bool merge_rate_for_taps = false;
   // Update merge frame = last sample + merge_delay_frames, when fixed
   int merge_delay_frames = 99;
+  // Channels of the build (12 per lane); measurement entries above them are zero
+  int channels = kNumChannels;
 };
 
 enum class ChannelState { kIdle = 0, kWaiting = 1, kActive = 2 };

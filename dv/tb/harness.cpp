@@ -75,6 +75,9 @@ void Harness::hard_reset(int cycles) {
   env.pins.rst_n = true;
   env.tick();
   env.tick();
+
+  // Take the channel count from the build
+  options.channels = env.pins.lanes * kNumSlots;
 }
 
 uint64_t Harness::current_frame() const {
@@ -323,11 +326,12 @@ void Harness::model_frame_step(uint64_t count) {
     }
     if (epoch) {
       MeasEntry& entry = record.entries[c];
+      // A channel that the build lacks has an all-zero entry
       if (result.measured) {
         entry = result.entry;
       } else {
         entry = MeasEntry();
-        entry.channel = uint8_t(c);
+        if (c < options.channels) entry.channel = uint8_t(c);
       }
       record.header.valid[c] = entry.valid;
     }

@@ -54,7 +54,8 @@ struct Pins {
   bool irq = false;
   bool pps = false;
 
-  // Merge probe
+  // Lanes of the design, and its merge probe
+  int lanes = 8;
   bool merge_valid = false;
   uint8_t merge_channel = 0;
   uint64_t merge_count = 0;

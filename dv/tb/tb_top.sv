@@ -2,7 +2,10 @@
 
 module tb_top
   import olt_pkg::*;
-(
+#(
+  parameter int unsigned Lanes = NumLanes,
+  parameter int unsigned Cells = olt_acq_pkg::NumCells
+) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
 
@@ -54,7 +57,8 @@ module tb_top
   output logic                      pps_o,
   input  logic                      time_mark_i,
 
-  // Merge probe
+  // Size of the design and its merge probe
+  output logic [3:0]                lanes_o,
   output logic                      merge_valid_o,
   output logic [ChannelWidth-1:0]   merge_channel_o,
   output logic [CountWidth-1:0]     merge_count_o
@@ -70,7 +74,10 @@ module tb_top
   logic [2:0]            arprot;
   logic [3:0]            arqos;
 
-  olt_top u_dut (
+  olt_top #(
+    .Lanes(Lanes),
+    .Cells(Cells)
+  ) u_dut (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .band0_valid_i   (band0_valid_i),
@@ -133,6 +140,8 @@ module tb_top
 
   // Other read outputs must be zero
   assign m_axi_ar_zero_o = ~|{arid, arlen, arsize, arburst, arlock, arcache, arprot, arqos};
+
+  assign lanes_o = 4'(Lanes);
 
   // Read the merge probe through its hierarchical name
   olt_merge_probe_t merge_probe;

@@ -3,7 +3,9 @@
 module olt_dma
   import olt_pkg::*;
   import olt_dma_pkg::*;
-(
+#(
+    parameter int unsigned Channels = NumChannels
+) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic            [               1:0] srst_req_i,
@@ -174,7 +176,9 @@ module olt_dma
   assign drop[RingDump] = dump_head && refuse[RingDump];
 
   // Measurement records
-  olt_dma_meas u_meas (
+  olt_dma_meas #(
+      .Channels(Channels)
+  ) u_meas (
       .clk_i         (engine_clk),
       .rst_ni        (rst_ni),
       .meas_valid_i  (meas_valid_i),

@@ -3,7 +3,9 @@
 module olt_dma_meas
   import olt_pkg::*;
   import olt_dma_pkg::*;
-(
+#(
+    parameter int unsigned Channels = NumChannels
+) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic                               meas_valid_i,
@@ -31,7 +33,7 @@ module olt_dma_meas
 
   `include "olt_assert.svh"
 
-  localparam logic [ChannelWidth-1:0] LastEntry = ChannelWidth'(NumChannels - 1);
+  localparam logic [ChannelWidth-1:0] LastEntry = ChannelWidth'(Channels - 1);
   localparam int unsigned PageShift = $clog2(PageBytes);
 
   typedef enum logic {
@@ -95,6 +97,8 @@ module olt_dma_meas
   logic [1:0] rows_held;
   logic room;
   logic push_header;
+  logic push_blank;
+  logic entry_present;
   logic read_entry;
   logic push;
   logic [RowWidth-1:0] push_row;
@@ -103,9 +107,19 @@ module olt_dma_meas
   assign header_rows = meas_hdr_i;
   assign room = (state_q == MeasRun) && !abandon && ((rows_held + 2'(rd_pending_q)) < 2'd2);
   assign push_header = room && (row_q < MeasRowWidth'(MeasHeaderRows));
-  assign read_entry = room && !push_header && (row_q < MeasRowWidth'(MeasRows));
-  assign push = push_header || (rd_pending_q && (state_q == MeasRun));
-  assign push_row = push_header ? header_rows[row_q[0]] : meas_rd_data_i;
+  assign read_entry = room && !push_header && (row_q < MeasRowWidth'(MeasRows)) && entry_present;
+  assign push = push_header || push_blank || (rd_pending_q && (state_q == MeasRun));
+  assign push_row = push_header ? header_rows[row_q[0]] : (push_blank ? '0 : meas_rd_data_i);
+
+  // Write the entries of channels that the build lacks as zero, without reading the latch
+  if (Channels < NumChannels) begin : g_blank
+    assign entry_present = (entry_q < ChannelWidth'(Channels));
+    assign push_blank = room && !push_header && !rd_pending_q
+        && (row_q < MeasRowWidth'(MeasRows)) && !entry_present;
+  end else begin : g_no_blank
+    assign entry_present = 1'b1;
+    assign push_blank = 1'b0;
+  end
 
   assign meas_rd_en_o = read_entry;
   assign meas_rd_idx_o = entry_q;
@@ -162,11 +176,11 @@ module olt_dma_meas
           remaining_q  <= remaining_q - beats;
         end
 
-        if (push_header || read_entry) begin
+        if (push_header || push_blank || read_entry) begin
           row_q <= row_q + 1'b1;
         end
 
-        if (read_entry) begin
+        if (read_entry || push_blank) begin
           entry_q <= entry_q + 1'b1;
         end
       end
