@@ -4,22 +4,27 @@ GATES_UNITS ?= olt_regs olt_time olt_dfe olt_codemem olt_dma olt_loop
 GATES_OUT   ?= $(BUILD)/gates
 GATES_NETS  ?= $(GATES_OUT)
 GATES_SEED  ?= 3
+GATES_PARAMS ?=
 
 .PHONY: gates gates_netlists gates_netlist
 
 # Netlist of one unit with the synthesis script, without the static timing
 gates_netlist: $(SYN_OUT)/lib/.done
-	@echo "gates: yosys on $(SYN_TOP), log in $(SYN_OUT)/yosys.log"
+	@echo "gates: yosys on $(SYN_TOP) $(SYN_PARAMS), log in $(SYN_OUT)/yosys.log"
 	@$(SYN_ENV) $(TIME) -f "%e %M" -o $(SYN_OUT)/yosys.time \
 	  $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.ys.tcl
 	@read seconds kilobytes < $(SYN_OUT)/yosys.time; \
 	  cells=$$(awk '$$NF == "cells" {n=$$1} END {print n}' $(SYN_OUT)/cells.txt); \
 	  echo "gates: $(SYN_TOP) $$cells cells, $$seconds s, $$((kilobytes / 1024)) MB"
 
+# The whole olt_top takes the top-level parameters, and a unit alone is synthesized at its full size
 gates_netlists:
 	@set -e; for unit in $(GATES_UNITS); do \
 	  if [ -f $(GATES_NETS)/$$unit/$$unit.v ]; then echo "gates: netlist of $$unit present"; continue; fi; \
-	  $(MAKE) --no-print-directory SYN_TOP=$$unit SYN_FILELIST=rtl/$$unit.f SYN_OUT=$(GATES_NETS)/$$unit gates_netlist; \
+	  if [ $$unit = olt_top ]; then filelist=rtl/olt.f; params="$(GATES_PARAMS)"; \
+	  else filelist=rtl/$$unit.f; params=""; fi; \
+	  $(MAKE) --no-print-directory SYN_TOP=$$unit SYN_FILELIST=$$filelist SYN_PARAMS="$$params" SYN_DEFINES=OLT_KEEP_PROBES \
+	    SYN_OUT=$(GATES_NETS)/$$unit gates_netlist; \
 	done
 
 # Combinational cell models of the PDK, read where they lie, without their unused primitives and time scales
@@ -29,10 +34,15 @@ GATES_CELL_MODELS := $(addprefix $(GATES_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020
 GATES_NETLISTS     = $(foreach unit,$(GATES_UNITS),$(GATES_NETS)/$(unit)/$(unit).v)
 GATES_MODELS      := dv/gates/olt_gates_cells.v dv/gates/olt_gates_macros.v
 
-# Rebuild when the list of units changes
+# Rebuild when the list of units or the parameters change
 ifneq ($(findstring gates,$(MAKECMDGOALS)),)
-$(shell mkdir -p $(GATES_OUT) && (echo '$(GATES_UNITS)' | cmp -s - $(GATES_OUT)/units || echo '$(GATES_UNITS)' > $(GATES_OUT)/units))
+$(shell mkdir -p $(GATES_OUT) && (echo '$(GATES_UNITS) $(GATES_PARAMS)' | cmp -s - $(GATES_OUT)/units || \
+  echo '$(GATES_UNITS) $(GATES_PARAMS)' > $(GATES_OUT)/units))
 endif
+
+# A netlist of the whole top replaces every unit and the glue, and keeps the merge probe bit by bit
+GATES_WHOLE := $(filter olt_top,$(GATES_UNITS))
+GATES_PROBE := $(if $(GATES_WHOLE),--probe $(abspath $(GATES_OUT))/olt_gates_probe.svh)
 
 $(GATES_OUT)/asap7_cells.v: $(GATES_CELL_MODELS)
 	@mkdir -p $(GATES_OUT)
@@ -40,17 +50,19 @@ $(GATES_OUT)/asap7_cells.v: $(GATES_CELL_MODELS)
 	@awk '/^primitive/ {skip = 1} !skip && !/^`timescale/ {print} /^endprimitive/ {skip = 0}' $^ > $@
 
 # File list of the design with the units in GATES_UNITS taken from their netlists
-$(GATES_OUT)/olt_gates.f: $(GATES_OUT)/units rtl/olt.f $(foreach unit,$(GATES_UNITS),rtl/$(unit).f) $(GATES_OUT)/asap7_cells.v
-	@python3 dv/gates/gates_filelist.py --units "$(GATES_UNITS)" --netlists $(GATES_NETS) \
+$(GATES_OUT)/olt_gates.f: $(GATES_OUT)/units rtl/olt.f $(foreach unit,$(filter-out olt_top,$(GATES_UNITS)),rtl/$(unit).f) \
+                          $(GATES_OUT)/asap7_cells.v $(GATES_NETLISTS)
+	@python3 dv/gates/gates_filelist.py --units "$(GATES_UNITS)" --netlists $(GATES_NETS) $(GATES_PROBE) \
 	  --cells $(GATES_OUT)/asap7_cells.v $(GATES_MODELS) > $@
 
 # Top-level harness on the netlists
 GATES_SIM    := $(GATES_OUT)/olt_sim
-GATES_VFLAGS := $(subst -Mdir $(SIM_DIR)/obj,-Mdir $(GATES_OUT)/obj,$(SIM_VFLAGS)) -Wno-SPECIFYIGN
+GATES_VFLAGS := $(subst -Mdir $(SIM_DIR)/obj,-Mdir $(GATES_OUT)/obj,$(SIM_VFLAGS)) -Wno-SPECIFYIGN \
+  $(addprefix -G,$(GATES_PARAMS)) $(if $(GATES_WHOLE),-DOLT_GATES_TOP)
 
 $(GATES_SIM): $(GATES_OUT)/olt_gates.f $(GATES_NETLISTS) $(GATES_MODELS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) \
               $(MODEL_HDRS) dv/tb/tb_top.sv $(RTL_SRCS)
-	@echo "gates: verilating olt_top with the netlists of $(GATES_UNITS)"
+	@echo "gates: verilating olt_top with the netlists of $(GATES_UNITS) $(GATES_PARAMS)"
 	@$(TIME) -f "%e %M" -o $(GATES_OUT)/verilator.time $(VERILATOR) $(GATES_VFLAGS) -f $(GATES_OUT)/olt_gates.f \
 	  dv/tb/tb_top.sv $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(GATES_OUT)/verilator.log 2>&1 || \
 	  { tail -n 40 $(GATES_OUT)/verilator.log; exit 1; }
@@ -67,9 +79,11 @@ $(GATES_OUT)/olt_top_rtl.v: $(GATES_OUT)/units $(RTL_SRCS) dv/gates/olt_gates_rt
 	@GATES_UNITS="$(GATES_UNITS)" GATES_NETS=$(GATES_NETS) GATES_OUT=$(GATES_OUT) $(TIME) -f "%e %M" -o $(GATES_OUT)/rtl.time \
 	  $(YOSYS) -q -l $(GATES_OUT)/rtl.log -c dv/gates/olt_gates_rtl.tcl
 
-$(GATES_OUT)/gates_reset.vvp: dv/gates/tb_gates_reset.v $(GATES_OUT)/olt_top_rtl.v $(GATES_NETLISTS) \
-                              $(GATES_OUT)/asap7_cells.v $(GATES_MODELS)
-	@echo "gates: icarus on the netlists of $(GATES_UNITS)"
+GATES_RESET_SRCS := dv/gates/tb_gates_reset.v $(if $(GATES_WHOLE),,$(GATES_OUT)/olt_top_rtl.v) $(GATES_NETLISTS) \
+                    $(GATES_OUT)/asap7_cells.v $(GATES_MODELS)
+
+$(GATES_OUT)/gates_reset.vvp: $(GATES_RESET_SRCS)
+	@echo "gates: icarus on the netlists of $(GATES_UNITS) $(GATES_PARAMS)"
 	@$(TIME) -f "%e %M" -o $(GATES_OUT)/iverilog.time $(IVERILOG) -g2012 -o $@ -s tb_gates_reset $^ \
 	  > $(GATES_OUT)/iverilog.log 2>&1 || { tail -n 40 $(GATES_OUT)/iverilog.log; exit 1; }
 
@@ -82,7 +96,7 @@ gates_reset: $(GATES_OUT)/gates_reset.vvp
 	  echo "gates: reset run took $$seconds s, $$((kilobytes / 1024)) MB"
 
 gates_track: $(GATES_SIM)
-	@echo "gates: top_track seed $(GATES_SEED) on the netlists of $(GATES_UNITS)"
+	@echo "gates: top_track seed $(GATES_SEED) on the netlists of $(GATES_UNITS) $(GATES_PARAMS)"
 	@$(TIME) -f "%e %M" -o $(GATES_OUT)/track.time $(GATES_SIM) --test top_track --seed $(GATES_SEED) \
 	  | tee $(GATES_OUT)/top_track.log; test $${PIPESTATUS[0]} -eq 0
 	@read seconds kilobytes < $(GATES_OUT)/track.time; \
@@ -92,3 +106,12 @@ gates:
 	@$(MAKE) --no-print-directory gates_netlists
 	@$(MAKE) --no-print-directory gates_reset
 	@$(MAKE) --no-print-directory gates_track
+
+# The whole reduced olt_top as one netlist, in a build folder of its own
+GATES_REDUCED_PARAMS ?= Lanes=1 Cells=64
+GATES_REDUCED_OUT    ?= $(BUILD)/gates_top
+
+.PHONY: gates_reduced
+gates_reduced:
+	@$(MAKE) --no-print-directory GATES_UNITS=olt_top GATES_PARAMS="$(GATES_REDUCED_PARAMS)" \
+	  GATES_OUT=$(GATES_REDUCED_OUT) gates

@@ -4,6 +4,8 @@ SYN_TOP       ?= olt_top
 SYN_FILELIST  ?= rtl/olt.f
 SYN_OUT       ?= $(BUILD)/syn
 SYN_PERIOD_PS ?= 2083
+SYN_PARAMS    ?=
+SYN_DEFINES   ?=
 SYN_KEEP      ?= olt_regs olt_time olt_dfe olt_codemem olt_ctx olt_lane olt_loop olt_dma \
                  olt_acq olt_acqbuf olt_peak
 SYN_FLOP_ARRAYS ?= ^olt_(bank_ram|acq_array)[$$]|[.]u_lane[.]
@@ -18,6 +20,7 @@ OPENROAD      ?= openroad
 TIME          ?= /usr/bin/time
 
 SYN_ENV = SYN_TOP=$(SYN_TOP) SYN_FILELIST=$(SYN_FILELIST) SYN_OUT=$(SYN_OUT) SYN_LIBDIR=$(SYN_OUT)/lib \
+  SYN_PARAMS="$(SYN_PARAMS)" SYN_DEFINES="$(SYN_DEFINES)" \
   SYN_LEFDIR=$(ASAP7_LEF) SYN_PERIOD_PS=$(SYN_PERIOD_PS) SYN_KEEP="$(SYN_KEEP)" \
   SYN_FLOP_ARRAYS="$(SYN_FLOP_ARRAYS)" SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
   SYN_MAX_FANOUT=$(SYN_MAX_FANOUT) SYN_MAX_TRANSITION_PS=$(SYN_MAX_TRANSITION_PS) \

@@ -9,6 +9,19 @@ set libdir   $::env(SYN_LIBDIR)
 set period   $::env(SYN_PERIOD_PS)
 set maxbits  $::env(SYN_MEMORY_MAX_BITS)
 
+# Top-level parameters as name=value, and extra defines
+set paramargs {}
+if {[info exists ::env(SYN_PARAMS)]} {
+  foreach setting $::env(SYN_PARAMS) {
+    lappend paramargs -G $setting
+  }
+}
+if {[info exists ::env(SYN_DEFINES)]} {
+  foreach define $::env(SYN_DEFINES) {
+    lappend paramargs -D$define
+  }
+}
+
 # Cell libraries of the slow corner
 set seqlib [glob $libdir/asap7sc7p5t_SEQ_*.lib]
 set statargs {}
@@ -31,7 +44,7 @@ foreach lib [glob $libdir/*.lib] {
 
 # Read the design with the RAM wrappers on macros and the clock gates on cells
 read_slang -DSYNTHESIS -DOLT_ASAP7_MACROS -DOLT_ASAP7_CELLS --best-effort-hierarchy \
-  -f $filelist rtl/common/olt_ram_1p_macro.sv rtl/common/olt_ram_1r1w_macro.sv --top $top
+  -f $filelist rtl/common/olt_ram_1p_macro.sv rtl/common/olt_ram_1r1w_macro.sv --top $top {*}$paramargs
 hierarchy -check -top $top
 yosys proc
 opt_clean

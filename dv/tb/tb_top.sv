@@ -74,10 +74,15 @@ module tb_top
   logic [2:0]            arprot;
   logic [3:0]            arqos;
 
+  // Netlists of the whole top take their sizes from synthesis
+`ifdef OLT_GATES_TOP
+  olt_top u_dut (
+`else
   olt_top #(
     .Lanes(Lanes),
     .Cells(Cells)
   ) u_dut (
+`endif
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .band0_valid_i   (band0_valid_i),
@@ -143,10 +148,14 @@ module tb_top
 
   assign lanes_o = 4'(Lanes);
 
-  // Read the merge probe through its hierarchical name
+  // Read the merge probe through its hierarchical name, bit by bit in a netlist
   olt_merge_probe_t merge_probe;
 
+`ifdef OLT_GATES_TOP
+  `include "olt_gates_probe.svh"
+`else
   assign merge_probe     = u_dut.u_ctx.merge_probe;
+`endif
   assign merge_valid_o   = merge_probe.valid;
   assign merge_channel_o = merge_probe.channel;
   assign merge_count_o   = merge_probe.count;

@@ -559,6 +559,10 @@ module olt_ctx
   );
 
   // Latency maximum and merge probe
+  // Keep the probe in the netlists of the gate-level runs, where only the testbench reads it
+`ifdef OLT_KEEP_PROBES
+  (* keep *)
+`endif
   olt_merge_probe_t merge_probe  /* verilator public_flat_rd */;
 
   olt_merge_monitor #(
