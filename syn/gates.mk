@@ -57,8 +57,9 @@ $(GATES_OUT)/olt_gates.f: $(GATES_OUT)/units rtl/olt.f $(foreach unit,$(filter-o
 
 # Top-level harness on the netlists
 GATES_SIM    := $(GATES_OUT)/olt_sim
+GATES_VOPT   ?=
 GATES_VFLAGS := $(subst -Mdir $(SIM_DIR)/obj,-Mdir $(GATES_OUT)/obj,$(SIM_VFLAGS)) -Wno-SPECIFYIGN \
-  $(addprefix -G,$(GATES_PARAMS)) $(if $(GATES_WHOLE),-DOLT_GATES_TOP)
+  $(addprefix -G,$(GATES_PARAMS)) $(if $(GATES_WHOLE),-DOLT_GATES_TOP) $(GATES_VOPT)
 
 $(GATES_SIM): $(GATES_OUT)/olt_gates.f $(GATES_NETLISTS) $(GATES_MODELS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) \
               $(MODEL_HDRS) dv/tb/tb_top.sv $(RTL_SRCS)
@@ -107,11 +108,13 @@ gates:
 	@$(MAKE) --no-print-directory gates_reset
 	@$(MAKE) --no-print-directory gates_track
 
-# The whole reduced olt_top as one netlist, in a build folder of its own
+# The whole reduced olt_top as one netlist, in a build folder of its own. Verilator is kept from
+# inlining the cells and from its dataflow optimizer, which took most of its time on these netlists.
 GATES_REDUCED_PARAMS ?= Lanes=1 Cells=64
 GATES_REDUCED_OUT    ?= $(BUILD)/gates_top
+GATES_REDUCED_VOPT   ?= -fno-inline -fno-dfg
 
 .PHONY: gates_reduced
 gates_reduced:
 	@$(MAKE) --no-print-directory GATES_UNITS=olt_top GATES_PARAMS="$(GATES_REDUCED_PARAMS)" \
-	  GATES_OUT=$(GATES_REDUCED_OUT) gates
+	  GATES_OUT=$(GATES_REDUCED_OUT) GATES_VOPT="$(GATES_REDUCED_VOPT)" gates
