@@ -71,12 +71,13 @@ large to place and route whole.
      - Default
      - What follows from it
    * - ``Lanes``
-     - ``olt_top``, ``olt_ctx``
+     - ``olt_top``, ``olt_ctx``, ``olt_dma`` (as ``Channels``)
      - 8
      - Lanes, channels (12 per lane), code SRAM ports in use, shadow banks
        (one for a single lane, else two of ``Lanes / 2`` lanes), hand-off
-       pool, dump queue depth, measurement latch stores, channel vectors
-       of the tracking registers and the end of the descriptor window
+       pool, dump queue depth, measurement latch stores, the entries that
+       the DMA reads from them, channel vectors of the tracking registers
+       and the end of the descriptor window
    * - ``Cells``
      - ``olt_top``, ``olt_acq``
      - 1,024
@@ -95,11 +96,11 @@ DMA and register file keep their 96-channel tables, of which only the first
 The measurement record keeps its layout and its 96 entries at every size,
 so firmware and the ring size do not depend on the build. ``olt_top``
 passes ``12 x Lanes`` to ``olt_dma`` as its ``Channels`` parameter. The DMA
-reads only the entries of those channels from the measurement latch and
-writes every later entry as 32 zero bytes, with its valid bit in the header
-clear. A record therefore takes as many beats and bursts as in the full
-block. The reference model takes the channel count from the build and
-expects the same zero entries.
+reads only the entries of those channels from the measurement latch,
+releases the latch after the last of them, and writes every later entry as
+32 zero bytes, with its valid bit in the header clear. A record therefore
+takes as many beats and bursts as in the full block. The reference model
+takes the channel count from the build and expects the same zero entries.
 
 The layout runs ``olt_ctx`` at ``Lanes = 1`` and ``olt_acq`` at
 ``Cells = 64`` (see the layout section of ``design/implementation.rst``).

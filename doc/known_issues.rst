@@ -43,17 +43,20 @@ Missed targets and sizes
        corners, and sign-off takes the mean insertion delay without the
        spread of the tree.
    * - Gate-level simulation
-     - ``make gates`` replaces ``olt_regs``, ``olt_time``, ``olt_dfe``,
-       ``olt_codemem``, ``olt_dma`` and ``olt_loop`` by their netlists. With
-       them, ``top_track`` seed 3 passes and the block leaves reset from X
-       in Icarus with every control output known. ``olt_ctx``, ``olt_acq``
-       and the top-level glue stay RTL, and no delays are simulated. These
-       runs are from the RTL before the idle clock gates, the first-dump
-       rule and the notch change, and were not repeated. A reduced
-       ``olt_top`` netlist cannot yet replace the RTL: the gate flow takes no
-       top-level parameters, ``olt_dma`` reads 96 measurement entries
-       whatever the lane count, and the harness reads ``merge_probe``
-       through the hierarchy.
+     - ``make gates_reduced`` synthesizes the whole ``olt_top`` at
+       ``Lanes = 1`` and ``Cells = 64`` as one netlist (297,052 cells), in
+       which the block leaves reset from X in Icarus with every control
+       output known. ``top_track`` has not run on it, because its Verilator
+       build did not finish in the time available
+       (``doc/design/implementation.rst``), so no netlist of the present
+       RTL has yet passed a top-level test. The full-size block has not
+       been simulated as gates. At full size only ``olt_regs``,
+       ``olt_time``, ``olt_dfe``, ``olt_codemem``, ``olt_dma`` and
+       ``olt_loop`` were, inside the RTL of the rest (``make gates``), on
+       the RTL before the idle clock gates, the first-dump rule and the
+       notch change. No delays are simulated. The gate-level netlists keep
+       the merge probe register of ``olt_ctx`` for the harness, which the
+       netlist of ``make synth`` does not have.
    * - CI time
      - CI is aimed at half an hour and at most 45 minutes on two idle cores.
        The present suite took 75 min 23 s under ``taskset -c 0,1`` in a

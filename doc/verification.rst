@@ -92,6 +92,11 @@ Running
      - Runs ``olt_sim --scenario acq_cold --prn 1-8 --cn0 40`` (long suite)
    * - ``make sim SIM_THREADS=2``
      - Builds the harness with the design evaluated on two threads
+   * - ``make top_track_reduced SEED=3``
+     - Builds the harness on ``olt_top`` at ``Lanes = 1`` and ``Cells = 64``
+       (``REDUCED_PARAMS``) in ``build/reduced`` and runs ``top_track``,
+       outside CI. ``SIM_PARAMS`` sets the parameters of any harness build.
+       The model expects zero entries for the channels that the build lacks.
    * - ``make test T=top_track SEED=3``
      - Runs one test with one seed, from either suite
    * - ``make sim``

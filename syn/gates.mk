@@ -108,8 +108,8 @@ gates:
 	@$(MAKE) --no-print-directory gates_reset
 	@$(MAKE) --no-print-directory gates_track
 
-# The whole reduced olt_top as one netlist, in a build folder of its own. Verilator is kept from
-# inlining the cells and from its dataflow optimizer, which took most of its time on these netlists.
+# The whole reduced olt_top as one netlist, in a build folder of its own. Keep Verilator from inlining
+# the cells and from its dataflow optimizer, which took most of its front end on the olt_loop part.
 GATES_REDUCED_PARAMS ?= Lanes=1 Cells=64
 GATES_REDUCED_OUT    ?= $(BUILD)/gates_top
 GATES_REDUCED_VOPT   ?= -fno-inline -fno-dfg

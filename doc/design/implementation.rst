@@ -887,20 +887,32 @@ global routing alone ran for more than 80 minutes without finishing.
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-The synthesized units are simulated in place of their RTL in two runs, which
-are not part of CI. You start both with::
+The whole block is simulated as gates at the reduced size of the layout
+(``Lanes = 1``, ``Cells = 64``), and single units can be simulated as gates
+at full size inside the RTL of the rest. Neither run is part of CI. You
+start them with::
 
+   make gates_reduced
    make gates
    make gates GATES_UNITS="olt_regs olt_time" GATES_OUT=build/gates_small
 
-``make gates_netlists`` synthesizes every unit in ``GATES_UNITS`` alone with
+``make gates_reduced`` is ``make gates GATES_UNITS=olt_top
+GATES_PARAMS="Lanes=1 Cells=64" GATES_OUT=build/gates_top
+GATES_VOPT="-fno-inline -fno-dfg"``. With ``olt_top`` in ``GATES_UNITS``
+(it must then be alone), ``make gates_netlists`` synthesizes the whole
+``olt_top`` with the top-level parameters of ``GATES_PARAMS`` into one
+netlist, which keeps the unit boundaries of ``make synth``. Every unit and
+the top-level glue are then gates, and nothing of the RTL is left in either
+run but the packages that the testbench imports.
+
+Any other unit in ``GATES_UNITS`` is synthesized alone at its full size with
 ``syn/synth.ys.tcl``, exactly as ``make synth SYN_TOP=<unit>`` does but
 without the static timing, into ``$(GATES_NETS)/<unit>/<unit>.v`` (by
 default ``GATES_NETS`` is ``GATES_OUT``, which is ``$(BUILD)/gates``). A
 netlist that is already there is reused. The default list holds
 ``olt_regs``, ``olt_time``, ``olt_dfe``, ``olt_codemem``, ``olt_dma`` and
-``olt_loop``. ``olt_ctx`` and ``olt_acq`` stay RTL (see below). Both ``olt_dfe``
-instances use the one netlist.
+``olt_loop``, and ``olt_ctx`` and ``olt_acq`` stay RTL in that run. Both
+``olt_dfe`` instances use the one netlist.
 
 The combinational cells are simulated with the PDK's own Verilog models,
 read from ``$(FLOW_HOME)/platforms/asap7/verilog/stdcell`` at run time. The
@@ -930,27 +942,157 @@ A flop with an unknown reset or set goes unknown.
        given an initial value, so every flop and RAM word starts unknown.
    * - ``make gates_track``
      - The Verilator harness of ``make test`` with the netlists in place of
-       the RTL units, running ``top_track`` with seed 3 (``GATES_SEED``).
-       The checks are those of the RTL run: every dump and measurement record
-       bit-exact against the model, the dump-to-update latency and the
-       measured code phase.
+       the RTL, running ``top_track`` with seed 3 (``GATES_SEED``). The
+       harness is built with the parameters of ``GATES_PARAMS``, so that the
+       model expects the channel count of the netlist. The checks are those
+       of the RTL run: every dump and measurement record bit-exact against
+       the model, the dump-to-update latency and the measured code phase.
 
-Icarus does not read the SystemVerilog of the RTL units, so
+The harness reads the merge probe ``u_dut.u_ctx.merge_probe`` through the
+hierarchy, and the model places each loop update at the merge that the
+probe reports. The gate flow therefore synthesizes with ``OLT_KEEP_PROBES``
+defined, which puts a keep attribute on that net in ``olt_ctx``, so its 72
+bits survive as single-bit nets of the ``olt_ctx`` netlist.
+``dv/gates/gates_filelist.py`` finds them and writes
+``olt_gates_probe.svh``, which ``tb_top`` includes when ``OLT_GATES_TOP`` is
+defined, and it stops with an error when a bit is missing. Note that the
+netlists of the gate-level runs hold the probe register of the merge
+monitor (72 flops), which the netlists of ``make synth`` and of the layout
+leave out because nothing reads it there.
+
+With single units, Icarus cannot read the SystemVerilog of the RTL units, so
 ``dv/gates/olt_gates_rtl.tcl`` reads the whole design with Yosys as the
 simulators see it (without the ASAP7 macros and cells), runs ``proc``, points
 the replaced units at their netlists and writes the rest as plain Verilog
-(``olt_top_rtl.v``). The RTL units in the Icarus run are therefore this
+(``olt_top_rtl.v``). The RTL units in that Icarus run are therefore this
 word-level form of ``olt_ctx``, ``olt_acq`` and the top-level glue, with
 their flops and arrays starting unknown as well. For Verilator,
 ``dv/gates/gates_filelist.py`` writes ``rtl/olt.f`` without the files of the
-replaced units and adds the netlists and models. The harness reads the merge
-probe ``u_dut.u_ctx.merge_probe`` through the hierarchy. That signal exists
-only while ``olt_ctx`` is RTL, which is one reason why the unit stays RTL in
-``gates_track``.
+replaced units and adds the netlists and models. With the whole
+``olt_top``, both simulators read only the netlist, the cell and macro
+models, and (Verilator) the packages of the testbench.
+
+Reduced ``olt_top``
+^^^^^^^^^^^^^^^^^^^
+
+The figures below come from the steps of ``make gates_reduced``, run one at
+a time as ``make gates_netlists``, ``make gates_reset`` and ``make
+gates_track`` with ``GATES_UNITS=olt_top GATES_PARAMS="Lanes=1 Cells=64"``,
+on a shared machine with a load average near 18. Cells count the macros,
+one cell each.
+
+.. list-table:: Netlist of ``olt_top`` at ``Lanes = 1``, ``Cells = 64``
+   :header-rows: 1
+   :widths: 34 14 12 40
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+   * - ``olt_loop``
+     - 69,723
+     - 27,071
+     - 6 ``fakeram7_128x64``, 12 ``fakeregfile_128x64``
+   * - ``olt_acq`` with ``olt_acqbuf`` and ``olt_peak``
+     - 84,868
+     - 16,560
+     - 20 ``fakeram7_256x32``
+   * - ``olt_ctx`` with its lane
+     - 81,144
+     - 21,246
+     - 6 ``fakeram7_64x256``, 4 ``fakeregfile_32x46``
+   * - ``olt_dfe``, two instances
+     - 37,456
+     - 4,210
+     - none
+   * - ``olt_dma``
+     - 12,629
+     - 2,761
+     - 1 ``fakeram7_256x256``
+   * - ``olt_time``
+     - 8,125
+     - 1,386
+     - none
+   * - ``olt_codemem``
+     - 2,062
+     - 352
+     - 8 ``fakeram7_2048x39``
+   * - ``olt_regs``
+     - 968
+     - 69
+     - none
+   * - Top-level glue
+     - 77
+     - 2
+     - none
+   * - Total
+     - 297,052
+     - 73,657
+     - 57
+
+.. list-table:: Runs on the reduced netlist
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Time
+     - Peak memory
+   * - Yosys, ``make gates_netlists``
+     - 816 s
+     - 1.1 GB
+   * - Icarus compile, ``make gates_reset``
+     - 394 s
+     - 3.0 GB
+   * - Icarus run, ``make gates_reset``
+     - 47.3 s
+     - 1.3 GB
+   * - Verilator build, ``make gates_track``
+     - Front end 38 min, C++ compile not finished after 16 min
+     - 5.1 GB
+   * - ``top_track`` seed 3, ``make gates_track``
+     - Not run
+     - None
+
+``make gates_reset`` passed on the whole netlist. Every one of the nine
+control outputs was 0 or 1 in each of the 400 cycles after reset (3,600
+checks), and the register read in the middle of the window returned the
+block's identifier (0x4F4C5401).
+
+``make gates_track`` has not run on this netlist, because its Verilator
+build did not finish in the time available. A first build with Verilator's
+default options was stopped after 44 minutes in its front end, with no C++
+written and its memory flat at 3.0 GB for the last 35 of them. A separate
+``verilator --cc`` run on the ``olt_loop`` module of the netlist alone
+(69,723 cells) took 420 s, 339 s of them in module inlining, and 154 s
+with ``-fno-inline -fno-dfg``, so ``make gates_reduced`` passes these
+options (``GATES_REDUCED_VOPT``). With them the
+front end finished in 38 minutes at 5.1 GB and wrote 652 C++ files
+(426 MB). After 16 minutes of the compile with two jobs, when the time
+available ended, only the two precompiled headers and the objects of the
+harness itself were built, so ``top_track`` has not run.
+
+The RTL harness at the same size passes the same test (``make
+top_track_reduced SEED=3``): 1,456,354 cycles, 3 dump records and 1
+measurement record bit-exact against the model, a worst dump-to-update
+latency of 7 frames (84 cycles), the record in memory 906 cycles after the
+epoch and a code error of -0.0000 chips, in 11.3 s. Its output is
+identical, line for line, to that of the full-size RTL harness apart from
+the speed line. A build whose model expects the full-size entries fails
+the same run on the entries of channels 12 to 95, so the zero entries are
+compared.
+
+No timing was simulated (no SDF), so the runs check the function of the
+mapped logic, the flop mapping and the reset, and not their delays. The
+full-size ``olt_top`` netlist of ``make synth`` was not simulated.
+
+Single units at full size
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The figures below come from ``make gates_netlists``, ``make gates_track``
 and ``make gates_reset`` on the default list, on a shared machine with a load
-average near 19. Cells count the macros, one cell each.
+average near 19. They are from the RTL before the idle clock gates, the
+first-dump rule and the notch change, and were not repeated. Cells count the
+macros, one cell each.
 
 .. list-table:: Netlists, ``make gates_netlists``
    :header-rows: 1
@@ -1024,13 +1166,10 @@ and signal lookup, which grow with the size of a net and of a scope
 1.0 GB. The check was also run once by hand against a stand-in ``olt_top``
 that left ``irq_o`` unknown, and it failed on all 400 cycles.
 
-``olt_acq`` was not synthesized for this run, because it takes about an hour
-and 6.6 GB alone. ``olt_ctx`` was synthesized but not simulated. Its
-netlist has no ``merge_probe`` for the harness to read, and an Icarus
-compile with its 541,244 cells did not fit the time available. The full-design
-netlist of ``make synth`` was not simulated either. No timing was simulated
-(no SDF), so the runs check the function of the mapped logic, the flop
-mapping and the reset, and not its delays.
+``olt_acq`` was not synthesized at full size for this run, because it takes
+about an hour and 6.6 GB alone. ``olt_ctx`` was synthesized at full size but
+not simulated, because an Icarus compile with its 541,244 cells did not fit
+the time available.
 
 Mutation testing
 ~~~~~~~~~~~~~~~~
