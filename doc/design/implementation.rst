@@ -1047,7 +1047,7 @@ one cell each.
      - 47.3 s
      - 1.3 GB
    * - Verilator build, ``make gates_track``
-     - Front end 38 min, C++ compile not finished after 16 min
+     - Front end 38 min, then stopped after 23 min of C++ compile
      - 5.1 GB
    * - ``top_track`` seed 3, ``make gates_track``
      - Not run
@@ -1065,11 +1065,13 @@ written and its memory flat at 3.0 GB for the last 35 of them. A separate
 ``verilator --cc`` run on the ``olt_loop`` module of the netlist alone
 (69,723 cells) took 420 s, 339 s of them in module inlining, and 154 s
 with ``-fno-inline -fno-dfg``, so ``make gates_reduced`` passes these
-options (``GATES_REDUCED_VOPT``). With them the
-front end finished in 38 minutes at 5.1 GB and wrote 652 C++ files
-(426 MB). After 16 minutes of the compile with two jobs, when the time
-available ended, only the two precompiled headers and the objects of the
-harness itself were built, so ``top_track`` has not run.
+options (``GATES_REDUCED_VOPT``). With them the front end finished in 38
+minutes at 5.1 GB and wrote 652 C++ files (426 MB). After 23 minutes of the
+compile with two jobs, the two precompiled headers of the model were still
+being compiled and only the objects of the harness itself were built. The
+build was then stopped, when the time available ended, so ``top_track`` has
+not run. A first attempt should compile the model with more jobs or
+without the precompiled headers.
 
 The RTL harness at the same size passes the same test (``make
 top_track_reduced SEED=3``): 1,456,354 cycles, 3 dump records and 1
