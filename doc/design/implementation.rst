@@ -1070,8 +1070,7 @@ minutes at 5.1 GB and wrote 652 C++ files (426 MB). After 23 minutes of the
 compile with two jobs, the two precompiled headers of the model were still
 being compiled and only the objects of the harness itself were built. The
 build was then stopped, when the time available ended, so ``top_track`` has
-not run. A first attempt should compile the model with more jobs or
-without the precompiled headers.
+not run.
 
 The RTL harness at the same size passes the same test (``make
 top_track_reduced SEED=3``): 1,456,354 cycles, 3 dump records and 1
