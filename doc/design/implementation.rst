@@ -526,10 +526,18 @@ the edge that a neighbour actually sees and not against an ideal one.
 One constraint file cannot give a clock a latency per corner.
 ``constraint.sdc`` therefore holds a table of each unit's mean insertion
 delay at WC and at BC, and applies the entry of the corner named by the
-environment variable ``OLT_IO_CORNER`` (BC when it is not set). The flow
-repairs both corners against that one value. A unit without an entry takes
-300 ps (WC) and 150 ps (BC). Once a unit has been laid out, its measured
-delays go into the table, so that later runs repair against its own tree.
+environment variable ``OLT_IO_CORNER`` (BC when it is not set). A unit
+without an entry takes 300 ps (WC) and 150 ps (BC). Once a unit has been
+laid out, its measured delays go into the table.
+
+The table entry only serves placement. The flow's own repair after clock
+tree synthesis is turned off (``SKIP_CTS_REPAIR_TIMING``), and
+``syn/pnr/cts_repair.tcl`` runs in its place from the ``POST_CTS_TCL``
+hook: it measures the mean insertion delay of the tree just built at the
+``OLT_IO_CORNER`` corner, sets it as the source latency of ``clk_io``, and
+then repairs and legalizes as the flow's step would. The value stays in the
+constraints that the flow writes at that step, so the repair after global
+routing sees it too. Both corners are repaired against that one value.
 
 Sign-off times each corner with its own value. ``syn/pnr/signoff.tcl``
 loads the routed unit with its extracted parasitics and, for each corner:
@@ -572,8 +580,21 @@ DRC violation, an unrouted net or a negative slack.
        after clock tree synthesis and after global routing, and not after
        the detailed route, which moved internal hold slack by up to 9 ps in
        an earlier run.
-   * - ``CORE_UTILIZATION`` of 20 % for ``olt_regs`` (40 % for the others)
-     - Its 826 ports need a longer die edge than its 968 cells give.
+   * - ``CORE_UTILIZATION`` of 20 % for ``olt_regs``, 30 % for
+       ``olt_codemem`` (40 % for the others)
+     - The 826 ports of ``olt_regs`` need a longer die edge than its 968
+       cells give. The first detailed route of ``olt_codemem`` at 40 %
+       ended its first iteration with 919 violations.
+   * - Macros of ``olt_dma``, ``olt_loop``, ``olt_acq`` and ``olt_ctx``
+       placed by ``syn/pnr/macros_left.tcl``
+     - The automatic macro placer ran for 20 to 33 minutes on these units
+       without finishing. The script stacks the macros in columns from the
+       lower left corner of the core, a halo apart.
+   * - Repair after clock tree synthesis in ``syn/pnr/cts_repair.tcl``,
+       with up to 60 % more buffers (``OLT_CTS_MAX_BUFFER_PERCENT``)
+     - The repair sees the unit's own new tree (see above). At WC it
+       repairs input hold against the BC tree, which is earlier than the
+       real edge, and needs more buffers than the resizer's default limit.
    * - ``SYNTH_MEMORY_MAX_BITS`` of 7,680 for ``olt_dfe`` (4,096 for the
        others)
      - Yosys infers the constant notch sine tables as four 512 x 15

@@ -51,10 +51,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 # olt_regs is bounded by its pins (826 on a 132 um2 core), so it gets a sparser core
 OLT_UTILIZATION_olt_regs = 20
+# olt_codemem's first layout left 919 violations after the first detailed-route iteration, so
+# its core is sparser
+OLT_UTILIZATION_olt_codemem = 30
 export CORE_UTILIZATION ?= $(or $(OLT_UTILIZATION_$(OLT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+# The automatic macro placer ran for 20 to 33 minutes on these units without finishing, so their
+# macros are placed in columns by a script
+OLT_MACRO_SCRIPT_UNITS = olt_dma olt_loop olt_acq olt_ctx
+export MACRO_PLACEMENT_TCL = $(if $(filter $(OLT_UNIT),$(OLT_MACRO_SCRIPT_UNITS)),$(OLT_ROOT)/syn/pnr/macros_left.tcl)
 
 # Timing repair
 # Hold is repaired at both corners after clock tree synthesis and global routing, and no
@@ -63,3 +70,10 @@ export MACRO_PLACE_HALO = 2 2
 # flop-to-flop paths and the resizer's buffer limit.
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 20
+
+# Repair after clock tree synthesis with clk_io at the unit's own new tree, in place of the
+# flow's repair at that step, which sees only the table entry of constraint.sdc
+export OLT_PNR_DIR = $(OLT_ROOT)/syn/pnr
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(OLT_PNR_DIR)/cts_repair.tcl
+export OLT_CTS_MAX_BUFFER_PERCENT ?= 60

@@ -28,6 +28,13 @@ array set io_latency {
   olt_codemem,WC 412
   olt_codemem,BC 299
 }
+# olt_acq (64 cells): its first layout's tree after clock tree synthesis was about 690 ps deep
+# at the slow corner; the fast-corner figure is that depth scaled by olt_codemem's fast/slow
+# ratio (0.73), until a routed tree of olt_acq is measured
+array set io_latency {
+  olt_acq,WC 690
+  olt_acq,BC 500
+}
 set io_corner BC
 if {[info exists ::env(OLT_IO_CORNER)]} {
   set io_corner $::env(OLT_IO_CORNER)

@@ -1,6 +1,7 @@
 # Sign-off checks of a routed unit
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source $::env(OLT_PNR_DIR)/tree.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 source $::env(PLATFORM_DIR)/setRC.tcl
@@ -74,26 +75,6 @@ foreach inst [$block getInsts] {
 }
 set sink_count [dict size $sink_names]
 
-# Read the propagated clock arrival at every register and macro clock pin of one corner. The
-# capture clock path of each hold check ends at such a pin, so every sink with a timed input
-# is seen.
-proc sink_arrivals {corner} {
-  set arrivals [dict create]
-  set ends [find_timing_paths -path_delay min -corner $corner -group_path_count 1000000 \
-    -endpoint_path_count 1]
-  foreach end $ends {
-    set clock_path [$end target_clk_path]
-    if {$clock_path eq "NULL"} {
-      continue
-    }
-    set pin [get_full_name [$clock_path pin]]
-    if {![dict exists $arrivals $pin]} {
-      dict set arrivals $pin [sta::time_sta_ui [$clock_path arrival]]
-    }
-  }
-  return $arrivals
-}
-
 set clk_io [get_clocks -quiet clk_io]
 if {[llength $clk_io] == 0} {
   note $out "virtual clock clk_io missing from the constraints"
@@ -102,31 +83,16 @@ if {[llength $clk_io] == 0} {
 
 foreach name $::env(CORNERS) {
   # Measure the insertion delay of the routed tree at this corner
-  set count 0
-  set total 0.0
-  set low ""
-  set high ""
-  dict for {pin arrival} [sink_arrivals $name] {
-    if {![is_number $arrival]} {
-      note $out "$name unparsable clock arrival '$arrival' at $pin"
-      set pass 0
-      continue
-    }
-    incr count
-    set total [expr {$total + $arrival}]
-    if {$low eq "" || $arrival < $low} {
-      set low $arrival
-    }
-    if {$high eq "" || $arrival > $high} {
-      set high $arrival
-    }
+  lassign [tree_stats $name] count mean low high bad
+  foreach entry $bad {
+    note $out "$name unparsable clock arrival $entry"
+    set pass 0
   }
   if {$count == 0} {
     note $out "$name insertion delay not measured"
     set pass 0
     continue
   }
-  set mean [expr {$total / $count}]
   note $out [format "%s insertion delay mean %.2f ps min %.2f ps max %.2f ps sinks %d of %d" \
     $name $mean $low $high $count $sink_count]
   report_clock_latency -clocks clk -scenes $name \
