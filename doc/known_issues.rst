@@ -59,13 +59,16 @@ Missed targets and sizes
        netlist of ``make synth`` does not have.
    * - CI time
      - CI is aimed at half an hour and at most 45 minutes on two idle cores.
-       The present suite took 75 min 23 s under ``taskset -c 0,1`` in a
-       clean clone while the other cores were loaded (set-up, lint, elab and
-       coverage build 5 min 43 s, tests and coverage 39 min 37 s, proofs
-       17 min 26 s, mutants 12 min 37 s; ``doc/verification.rst``). This is
-       the first attempt at the 45-minute figure. The loop engine's clock
-       gate halves the CPU time of a tracking run, but the new and longer
-       tests and proofs took that gain and more.
+       After two attempts the best figure is 45 min 14 s for the whole
+       ``.ci/run`` under ``taskset -c 0,1`` in a clean clone, with two
+       layouts running on the other cores (set-up, lint, elab and coverage
+       build 4 min 12 s, tests and coverage 27 min 28 s, proofs 4 min 50 s,
+       mutants 8 min 44 s; ``doc/verification.rst``). The half hour is
+       missed by about 15 minutes, and the 45 minutes by 14 s. No run on
+       idle cores was made. Most of the time is simulation of the design,
+       and the two longest runs, ``top_e1_track`` and ``top_cn0_first``,
+       need their full C/N0 windows. Cheaper sampling of the remaining
+       concurrent assertions is the next step.
    * - Loop multiplier margin
      - The loop engine alone meets 480 MHz by +42.1 ps (``make synth
        SYN_TOP=olt_loop SYN_FILELIST=rtl/olt_loop.f``), on the discriminator

@@ -403,22 +403,21 @@ model, and each is also quoted in the README.
    * - Wall time of CI on two cores
      - About 30 minutes, at most 45 on two otherwise idle cores
        (``taskset -c 0,1``)
-     - ``taskset -c 0,1 .ci/run`` in a clean clone on a loaded machine:
-       75 min 23 s, every stage passed (see CI time below). Not measured on
-       idle cores
+     - ``taskset -c 0,1 .ci/run`` in a clean clone, with two layouts on the
+       other cores: 45 min 14 s, every stage passed (see CI time below).
+       Not measured on idle cores
 
 CI time
 -------
 
 CI runs every stage on two jobs whatever the machine, so its wall time is
 about the same on two cores as on more. The present suite was run with
-``taskset -c 0,1 .ci/run`` in a clean clone with an empty ``HOME``, while
-the other six cores ran a full synthesis, a layout and other tests. The
-stage times are read from the times of the files that each stage writes.
-That run stopped at the mutant stage, whose runner could not read the
-parameter field of the reduced-size builds, so the mutant stage was run
-again on the same cores in the same clone with the corrected runner
-(``taskset -c 0,1 make mutants MUTANT_JOBS=2``) and its time is added.
+``taskset -c 0,1 .ci/run`` in a clean clone with an empty ``HOME``. The
+other six cores ran two layouts in their detailed routing
+(``make pnr PNR_UNITS=olt_dfe`` and ``olt_dma``), so cores 0 and 1 were not
+idle in the sense of the limit, and no run on an idle machine has been
+made. The stage times are read from the times of the files that each stage
+writes.
 
 .. list-table::
    :header-rows: 1
@@ -427,39 +426,53 @@ again on the same cores in the same clone with the corrected runner
    * - Stage
      - Wall time, this run
      - Wall time, the run before
-   * - Set-up, ``make lint``, ``make elab`` (now also at the reduced
-       sizes) and the coverage build of the harness
+   * - Set-up, ``make lint``, ``make elab`` and the coverage build of the
+       harness
+     - 4 min 12 s
      - 5 min 43 s
-     - 3 min 9 s
    * - ``make test`` (108 runs on two workers) and ``make coverage``
+     - 27 min 28 s
      - 39 min 37 s
-     - 36 min 0 s (102 runs)
    * - ``make formal`` (104 properties and the checker runs)
+     - 4 min 50 s
      - 17 min 26 s
-     - 8 min 54 s (93 properties)
    * - ``make mutants``, 30 rows on two workers
+     - 8 min 44 s
      - 12 min 37 s
-     - 24 min 48 s
    * - Whole run
-     - 75 min 23 s, every stage passed (the mutant stage in its second run)
-     - 71 min 6 s, passed
+     - 45 min 14 s, every stage passed (the README's command alone
+       2,696 s)
+     - 75 min 23 s, passed (the mutant stage in its second run)
 
-The loop engine's clock gate roughly halves the CPU time of a tracking run
-(``top_track`` seed 3 took 13.5 to 22.5 s of CPU against 36.0 to 53.3 s
-before), but the test stage grew with its new and longer runs:
-``top_cn0_first`` (8.0 million cycles), ``open_sky_scenario`` (4.8
-million), ``top_jammer_cn0``, ``top_notch_two_tone``, the longer
-``top_jammer_band1`` and ``top_e1_track``, and ``corner_room_rule``. The
-proof stage ran 11 more properties, among them the new dump-queue tasks.
-The requirement of 45 minutes on two idle cores is not met.
+The run before was taken while the other six cores ran a full synthesis and
+a layout, so part of the difference is load. Five changes shorten the
+stages without removing a check:
 
-The coverage build is faster because its run-once code is no longer
-compiled at ``-O2``, and the proof tasks of every file now share the two
-workers. The test stage has eleven more runs than before. The mutant stage
-has two more tracking rows with full harness builds and a slang
-elaboration of every copy.
+* The hold checks of the loop engine's clock gate and the lane checks
+  assert one-bit signals that hold the same expressions, instead of
+  ``$stable`` of whole stage registers and compares that index the check's
+  arrays. Verilator samples the operands of every concurrent assertion on
+  every evaluation, and it now copies about 3 kB each time instead of
+  19 kB. ``top_track`` seed 3 and ``top_restart`` seed 1 take 18 to 40 %
+  less CPU time (paired runs on a loaded machine).
+* Twelve top-level tests end once their checks are done (see the tests'
+  rows below), which cuts about 6 million of the 149 million cycles of the
+  top-level runs.
+* The slow proof tasks with several assertions combine them into one
+  output for ``abc pdr``, and the code SRAM data proof uses ``abc bmc3`` at
+  the same 24-cycle depth (see Formal and mutant stages).
+* The formal checkers of the DMA and platform benches are built into the
+  benches that ``make test`` runs, and ``make formal`` reads their results
+  from ``build/test_results.json``.
+* Each disabled notch section stops its filter clock. Its effect on the run
+  time is about 1 %.
 
-The ten longest runs of ``make test`` in the run before took a third of the
+The requirement of 45 minutes on two idle cores is missed by 14 s on the
+whole run with the other cores loaded. The test stage is still 61 % of the
+time, and in it ``top_e1_track`` and ``top_cn0_first``, which need their
+full C/N0 windows, are the two longest runs.
+
+The ten longest runs of ``make test`` in an earlier run (71 min 6 s) took a third of the
 test stage, and every one is a top-level test that tracks for several
 milliseconds of signal:
 
