@@ -18,30 +18,32 @@ Missed targets and sizes
    * - Layout
      - ``make pnr`` times the ports against the unit's own clock insertion
        delay, measured on its routed tree at each corner. ``olt_regs`` and
-       ``olt_time`` pass sign-off at both corners. The others have no
-       finished layout (``doc/design/implementation.rst``):
+       ``olt_time`` pass sign-off at both corners. ``olt_dma`` passes in its second attempt with the repair
+       against its own tree. The others have no finished layout after two
+       attempts each, except ``olt_ctx`` with one
+       (``doc/design/implementation.rst``). Their best figures:
 
-       * ``olt_codemem`` (first attempt): stopped in detailed routing with
-         919 violations after the first iteration (55 minutes, 7.4 GB).
-         After global routing no endpoint violated.
-       * ``olt_dfe`` and ``olt_dma``: not run with the present port model.
-         The macro placer of ``olt_dma`` ran for 33 minutes on its one macro
-         without finishing.
-       * ``olt_loop`` (first attempt, whole): stopped in global routing after
-         2 h 25 min. Hold repair after clock tree synthesis left the data
-         inputs of the loop configuration macros about 415 ps short.
-       * ``olt_acq`` at ``Cells = 64`` (first attempt): 102,404 cells, stopped
-         after global routing at -93.3 ps setup in its repair, with -442.6 ps
-         of hold left at the ``code_ready_i`` input after clock tree
-         synthesis.
-       * ``olt_ctx`` at ``Lanes = 1``: 94,148 cells after synthesis, not laid
-         out.
+       DFE_LINE
+       * ``olt_codemem``: the first attempt ended its first detailed-route
+         iteration with 919 violations (55 minutes, 7.4 GB). The second,
+         on a sparser core, had 301 violations at 80 % of that iteration
+         after 70 minutes, when the memory limit of the layout runs stopped
+         it at 7.75 GB.
+       * ``olt_loop`` (whole): the first attempt reached global routing
+         after 2 h 25 min, with the data inputs of the configuration macros
+         about 415 ps short of hold after the clock tree repair. The second
+         was stopped by the memory limit in detailed placement (82,462
+         instances).
+       * ``olt_acq`` at ``Cells = 64``: the first attempt stopped in the
+         repair after global routing at -93.3 ps of setup. The second was
+         stopped in global placement to free memory for the smaller units.
+       * ``olt_ctx`` at ``Lanes = 1``: one attempt, stopped by the memory
+         limit in the placement repair.
 
-       Even the smallest sizes of ``olt_ctx`` and ``olt_acq`` are more than
-       twice the 40,000 cells that one layout can take on this machine in
-       the time available. The repair sees one corner's port latency at both
-       corners, and sign-off takes the mean insertion delay without the
-       spread of the tree.
+       The units above 40,000 cells do not finish in the hours and memory
+       that one layout gets on this machine beside other work. The repair
+       sees one corner's port latency at both corners, and sign-off takes
+       the mean insertion delay without the spread of the tree.
    * - Gate-level simulation
      - ``make gates_reduced`` synthesizes the whole ``olt_top`` at
        ``Lanes = 1`` and ``Cells = 64`` as one netlist (297,052 cells), in

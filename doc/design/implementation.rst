@@ -717,12 +717,8 @@ No endpoint of either unit violated at that stage. The measured trees of
 ``olt_regs``, ``olt_time`` and ``olt_codemem`` are in the table of
 ``constraint.sdc``.
 
-``olt_dfe`` and ``olt_dma`` were not laid out with the present port model.
-Only one of them can run at a time, because ``olt_dma`` took 7.4 GB in its
-detailed route, and the macro placement of ``olt_dma`` (one
-``fakeram7_256x256``) ran for 33 minutes without finishing before it was
-stopped. Their earlier layouts, against the previous port model, failed
-only on fast-corner output hold.
+``olt_dfe`` and ``olt_dma`` were laid out in a later round, described
+under `Attempts with the repair against the unit's own tree`_ below.
 
 Known weaknesses of the method:
 
@@ -904,6 +900,78 @@ the peak), time was.
 The hold failures at the data inputs of the configuration macros were not
 analysed further. A second attempt needs them understood first, and its
 global routing alone ran for more than 80 minutes without finishing.
+
+Attempts with the repair against the unit's own tree
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A later round ran ``olt_dfe``, ``olt_dma``, ``olt_codemem``, ``olt_loop``,
+``olt_acq`` (``Cells = 64``) and ``olt_ctx`` (``Lanes = 1``) side by side
+on the present RTL, each with ``make pnr PNR_UNITS=<unit> PNR_OUT=build/pnr``
+(one thread for the first three at the start, two for the others), in one
+memory group of 17 GB on a machine shared with simulations and synthesis.
+The repair after clock tree synthesis and the scripted macro placement
+described above were added during that round.
+
+``olt_dma`` passed sign-off in its second attempt of the round. The first,
+with the flow's own repair after clock tree synthesis against the default
+entry (BC 150 ps), stopped there when the hold repair reached the resizer's
+buffer limit (3,804 hold buffers, worst hold -226 ps), because its tree is
+much deeper than that entry. The second ran the repair of
+``syn/pnr/cts_repair.tcl``, which set ``clk_io`` to the new BC tree of
+268.03 ps (70.10 to 290.71 ps over 2,763 sinks) and added 4,873 hold
+buffers. Its measured trees are now the ``olt_dma`` entry of the table.
+
+.. list-table:: ``olt_dma``, second attempt of the round
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Instances (timing-repair buffers), macros
+     - 23,883 (6,900), one ``fakeram7_256x256``
+   * - Core area and utilization
+     - 12,398 um\ :sup:`2`, 45 %
+   * - Router DRC violations
+     - 0 (after five iterations)
+   * - Signal nets routed, unrouted
+     - 24,009, 0
+   * - Insertion delay, WC (2,763 sinks)
+     - 409.80 ps (70.03 to 502.90)
+   * - Insertion delay, BC
+     - 219.39 ps (42.77 to 271.02)
+   * - Setup, worst slack, WC and BC
+     - +214.48 ps and +855.22 ps
+   * - Hold, worst slack, WC and BC
+     - +66.08 ps and +11.25 ps
+   * - Violating endpoints
+     - 0
+   * - Run time from placement and peak memory
+     - 2 h 5 min, 8.1 GB in the detailed route
+   * - Sign-off
+     - Pass
+
+The spread of the tree (70 to 503 ps at WC) comes from the register block,
+which sits on the free clock, against the engines behind their clock gate.
+Clock tree synthesis builds the two subtrees apart and balances them only
+partly, so hold between them is repaired with buffers.
+
+DFE_PARAGRAPH
+
+The other units of the round did not finish:
+
+* ``olt_codemem`` (second attempt, ``CORE_UTILIZATION`` 30 %) reached
+  detailed routing after 23 minutes. Its first iteration stood at 301
+  violations at 80 % after 70 minutes (the first attempt ended that
+  iteration with 919), when the memory group's limit stopped it at
+  7.75 GB.
+* ``olt_loop`` (second attempt, whole) was placed with 82,462 instances and
+  18 macros and stopped by the same limit in its detailed placement, so its
+  hold at the configuration macros after clock tree synthesis was not seen
+  again.
+* ``olt_acq`` at ``Cells = 64`` (second attempt) was stopped in global
+  placement to free memory for the smaller units.
+* ``olt_ctx`` at ``Lanes = 1`` (first attempt) was globally placed with
+  its 10 macros and stopped by the memory limit in the placement repair.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -27,6 +27,8 @@ array set io_latency {
   olt_time,BC 83
   olt_codemem,WC 412
   olt_codemem,BC 299
+  olt_dma,WC 410
+  olt_dma,BC 219
 }
 # olt_acq (64 cells): its first layout's tree after clock tree synthesis was about 690 ps deep
 # at the slow corner; the fast-corner figure is that depth scaled by olt_codemem's fast/slow
