@@ -18,12 +18,13 @@ Missed targets and sizes
    * - Layout
      - ``make pnr`` times the ports against the unit's own clock insertion
        delay, measured on its routed tree at each corner. ``olt_regs`` and
-       ``olt_time`` pass sign-off at both corners. ``olt_dma`` passes in its second attempt with the repair
-       against its own tree. The others have no finished layout after two
+       ``olt_time`` pass sign-off at both corners, and so do ``olt_dfe``
+       and ``olt_dma``, laid out from the RTL before the notch sections'
+       filter clock gates and the ``Channels`` parameter of ``olt_dma``.
+       The present ``olt_dfe`` has not been laid out. The others have no finished layout after two
        attempts each, except ``olt_ctx`` with one
        (``doc/design/implementation.rst``). Their best figures:
 
-       DFE_LINE
        * ``olt_codemem``: the first attempt ended its first detailed-route
          iteration with 919 violations (55 minutes, 7.4 GB). The second,
          on a sparser core, had 301 violations at 80 % of that iteration

@@ -905,8 +905,10 @@ Attempts with the repair against the unit's own tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A later round ran ``olt_dfe``, ``olt_dma``, ``olt_codemem``, ``olt_loop``,
-``olt_acq`` (``Cells = 64``) and ``olt_ctx`` (``Lanes = 1``) side by side
-on the present RTL, each with ``make pnr PNR_UNITS=<unit> PNR_OUT=build/pnr``
+``olt_acq`` (``Cells = 64``) and ``olt_ctx`` (``Lanes = 1``) side by side,
+from the RTL before two later changes: the filter clock of each notch
+section in ``olt_dfe`` and the ``Channels`` parameter of ``olt_dma``, which
+leaves its logic at full size as it was. Each ran with ``make pnr PNR_UNITS=<unit> PNR_OUT=build/pnr``
 (one thread for the first three at the start, two for the others), in one
 memory group of 17 GB on a machine shared with simulations and synthesis.
 The repair after clock tree synthesis and the scripted macro placement
@@ -955,7 +957,18 @@ which sits on the free clock, against the engines behind their clock gate.
 Clock tree synthesis builds the two subtrees apart and balances them only
 partly, so hold between them is repaired with buffers.
 
-DFE_PARAGRAPH
+``olt_dfe`` passed sign-off in its first attempt, which still had the
+flow's own repair after clock tree synthesis against the default entry
+(BC 150 ps), because its tree of about 105 ps at BC is close to it. It has
+27,171 instances (846 timing-repair buffers, 152 and 2 hold buffers) on
+7,771 um\ :sup:`2` at 42 %, no DRC violation at the end of the route, and
+25,974 signal nets routed with none unrouted. Its insertion delay was
+178.11 ps (166.51 to 186.84) at WC and 105.21 ps (97.92 to 111.07) at BC
+over 2,105 sinks. The worst setup slack was +456.25 ps at WC and
++937.65 ps at BC, the worst hold slack +62.59 ps and +17.29 ps, with no
+violating endpoint. The run took 2 h 59 min on one thread with a peak of
+7.5 GB in the detailed route. The present ``olt_dfe``, with the filter
+clock gates of its notch sections, has not been laid out.
 
 The other units of the round did not finish:
 
