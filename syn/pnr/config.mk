@@ -5,6 +5,7 @@ OLT_UNIT ?= olt_dma
 
 # Partitions below a unit's top are read from their parent's file list
 OLT_FILELIST_olt_lane = rtl/olt_ctx.f
+OLT_FILELIST_olt_lane_ctx = rtl/olt_ctx.f
 OLT_FILELIST ?= $(or $(OLT_FILELIST_$(OLT_UNIT)),rtl/$(OLT_UNIT).f)
 
 export PLATFORM        = asap7
