@@ -26,6 +26,7 @@ rtl/track/olt_lane_out.sv
 rtl/track/olt_lane_read.sv
 rtl/track/olt_lane_ctx.sv
 rtl/track/olt_lane_check.sv
+rtl/track/olt_lane_core.sv
 rtl/track/olt_lane.sv
 rtl/track/olt_shadow.sv
 rtl/track/olt_fetch.sv

@@ -3,9 +3,10 @@
 OLT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 OLT_UNIT ?= olt_dma
 
-# Partitions below a unit's top are read from their parent's file list
-OLT_FILELIST_olt_lane = rtl/olt_ctx.f
+# Partitions below a unit's top are read from their parent's file list. A lane is laid out as
+# its context banks and its datapath, because the whole lane is about 74,000 cells.
 OLT_FILELIST_olt_lane_ctx = rtl/olt_ctx.f
+OLT_FILELIST_olt_lane_core = rtl/olt_ctx.f
 OLT_FILELIST ?= $(or $(OLT_FILELIST_$(OLT_UNIT)),rtl/$(OLT_UNIT).f)
 
 export PLATFORM        = asap7
@@ -58,13 +59,15 @@ OLT_UTILIZATION_olt_regs = 20
 # olt_codemem's first layout left 919 violations after the first detailed-route iteration, so
 # its core is sparser
 OLT_UTILIZATION_olt_codemem = 30
+# olt_lane_core has 5,667 port bits on 3,284 um2 of cells, so its die is sized by its edge
+OLT_UTILIZATION_olt_lane_core = 12
 export CORE_UTILIZATION ?= $(or $(OLT_UTILIZATION_$(OLT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 # The automatic macro placer ran for 20 to 33 minutes on these units without finishing, so their
 # macros are placed in columns by a script
-OLT_MACRO_SCRIPT_UNITS = olt_dma olt_loop olt_acq olt_ctx olt_lane
+OLT_MACRO_SCRIPT_UNITS = olt_dma olt_loop olt_acq olt_ctx
 export MACRO_PLACEMENT_TCL = $(if $(filter $(OLT_UNIT),$(OLT_MACRO_SCRIPT_UNITS)),$(OLT_ROOT)/syn/pnr/macros_left.tcl)
 
 # Timing repair

@@ -62,6 +62,8 @@ set io_min 30
 set inputs [delete_from_list [all_inputs] $clock_ports]
 set_input_delay -clock clk_io -max $io_max $inputs
 set_input_delay -clock clk_io -min $io_min $inputs
-set_output_delay -clock clk_io -max $io_max [all_outputs]
-set_output_delay -clock clk_io -min $io_min [all_outputs]
+# A gated clock that leaves a partition (a port named *_clk_o) is a clock branch, not data
+set outputs [delete_from_list [all_outputs] [get_ports -quiet *_clk_o]]
+set_output_delay -clock clk_io -max $io_max $outputs
+set_output_delay -clock clk_io -min $io_min $outputs
 set_load 2.0 [all_outputs]
