@@ -61,6 +61,8 @@ OLT_UTILIZATION_olt_regs = 20
 OLT_UTILIZATION_olt_codemem = 30
 # olt_lane_core has 5,667 port bits on 3,284 um2 of cells, so its die is sized by its edge
 OLT_UTILIZATION_olt_lane_core = 12
+# olt_lane_ctx's first detailed route at 40 % had 12,046 violations after its first iteration
+OLT_UTILIZATION_olt_lane_ctx = 30
 export CORE_UTILIZATION ?= $(or $(OLT_UTILIZATION_$(OLT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
