@@ -76,8 +76,7 @@ module olt_lane
     input  olt_code_rsp_t code_rsp_i
 );
 
-  // Lane clock and stage slots
-  logic lane_clk;
+  // Lane enable and stage slots
   logic gate_en;
   logic [NumStages-1:0][SlotWidth-1:0] stage_slot;
 
@@ -167,7 +166,6 @@ module olt_lane
       .code_req_o     (code_req_o),
       .code_ready_i   (code_ready_i),
       .code_rsp_i     (code_rsp_i),
-      .lane_clk_o     (lane_clk),
       .gate_en_o      (gate_en),
       .stage_slot_i   (stage_slot),
       .s0_valid_o     (s0_valid),
@@ -204,7 +202,6 @@ module olt_lane
   // Context banks
   olt_lane_ctx u_ctx (
       .clk_i        (clk_i),
-      .lane_clk_i   (lane_clk),
       .rst_ni       (rst_ni),
       .kill_i       (kill_i),
       .gate_en_i    (gate_en),

@@ -76,7 +76,6 @@ module olt_lane_core
     input  olt_code_rsp_t code_rsp_i,
 
     // Context banks
-    output logic                                          lane_clk_o,
     output logic                                          gate_en_o,
     // Each stage looks at its own slot
     /* verilator lint_off UNUSEDSIGNAL */
@@ -239,7 +238,6 @@ module olt_lane_core
 
 
   // Context bank writes
-  assign lane_clk_o    = lane_clk;
   assign gate_en_o     = gate_en;
   assign s0_valid_o    = s0_valid;
   assign s1_valid_o    = s1_valid_q;

@@ -5,7 +5,6 @@ module olt_lane_ctx
   import olt_track_pkg::*;
 (
     input logic clk_i,
-    input logic lane_clk_i,
     input logic rst_ni,
     input logic kill_i,
     input logic gate_en_i,
@@ -117,10 +116,20 @@ module olt_lane_ctx
   assign start_we = s6_valid_i && (s6_start_ok || s6_take_i);
   assign start_wdata = s6_take_i ? s6_start_i : s6_sig_i.start_count;
 
+  // Gate the banks' clock with the lane's enable. The lane datapath has its own gate on the same
+  // enable, so no gated clock crosses between the two layouts.
+  logic lane_clk;
+
+  olt_clk_gate u_clk_gate (
+      .clk_i(clk_i),
+      .en_i (gate_en_i),
+      .clk_o(lane_clk)
+  );
+
   olt_bank_ram #(
       .Width($bits(olt_ctx_dyn_t))
   ) u_dyn (
-      .clk_i  (lane_clk_i),
+      .clk_i  (lane_clk),
       .rst_ni (rst_ni),
       .we_i   (dyn_we),
       .waddr_i(stage_slot[6]),
@@ -133,7 +142,7 @@ module olt_lane_ctx
   olt_bank_ram #(
       .Width($bits(sel_t))
   ) u_sel (
-      .clk_i  (lane_clk_i),
+      .clk_i  (lane_clk),
       .rst_ni (rst_ni),
       .we_i   (sig_we),
       .waddr_i(stage_slot[6]),
@@ -146,7 +155,7 @@ module olt_lane_ctx
   olt_bank_ram #(
       .Width(OffsetWidth)
   ) u_offset (
-      .clk_i  (lane_clk_i),
+      .clk_i  (lane_clk),
       .rst_ni (rst_ni),
       .we_i   (offset_we),
       .waddr_i(stage_slot[LastStage]),
@@ -159,7 +168,7 @@ module olt_lane_ctx
   olt_bank_ram #(
       .Width(CountWidth)
   ) u_start (
-      .clk_i  (lane_clk_i),
+      .clk_i  (lane_clk),
       .rst_ni (rst_ni),
       .we_i   (start_we),
       .waddr_i(stage_slot[6]),
@@ -172,7 +181,7 @@ module olt_lane_ctx
   olt_bank_ram #(
       .Width($bits(gen_t))
   ) u_gen (
-      .clk_i(lane_clk_i),
+      .clk_i(lane_clk),
       .rst_ni(rst_ni),
       .we_i(sig_we),
       .waddr_i(stage_slot[6]),
@@ -192,7 +201,7 @@ module olt_lane_ctx
   olt_bank_ram #(
       .Width($bits(olt_ctx_acc_t))
   ) u_acc (
-      .clk_i  (lane_clk_i),
+      .clk_i  (lane_clk),
       .rst_ni (rst_ni),
       .we_i   (acc_we),
       .waddr_i(stage_slot[5]),
@@ -205,7 +214,7 @@ module olt_lane_ctx
   olt_bank_ram #(
       .Width($bits(olt_ctx_upd_t))
   ) u_upd (
-      .clk_i  (lane_clk_i),
+      .clk_i  (lane_clk),
       .rst_ni (rst_ni),
       .we_i   (upd_we),
       .waddr_i(stage_slot[6]),
@@ -234,7 +243,7 @@ module olt_lane_ctx
   logic s8_offset_we_q;
   logic s9_offset_we_q;
 
-  always_ff @(posedge lane_clk_i or negedge rst_ni) begin
+  always_ff @(posedge lane_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       s7_offset_we_q <= 1'b0;
       s8_offset_we_q <= 1'b0;

@@ -1,11 +1,7 @@
 # Core clock and port timing at 480 MHz (ASAP7 units are picoseconds)
 
 set period 2083
-
-# A partition below a clock gate also receives the gated branch (a port named *_clk_i). It is
-# the same clock, so it is defined on both ports and a tree is built from each.
-set clock_ports [get_ports -quiet {clk_i *_clk_i}]
-create_clock -name clk -period $period $clock_ports
+create_clock -name clk -period $period [get_ports clk_i]
 set_clock_uncertainty 20 [get_clocks clk]
 
 # Neighbouring units sit on the same balanced clock tree as this unit, so their flops see this
@@ -59,11 +55,9 @@ set_clock_uncertainty 20 [get_clocks clk_io]
 # least, the clock-to-output delay of a neighbouring flop less its hold time
 set io_max [expr {$period / 3.0}]
 set io_min 30
-set inputs [delete_from_list [all_inputs] $clock_ports]
+set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set_input_delay -clock clk_io -max $io_max $inputs
 set_input_delay -clock clk_io -min $io_min $inputs
-# A gated clock that leaves a partition (a port named *_clk_o) is a clock branch, not data
-set outputs [delete_from_list [all_outputs] [get_ports -quiet *_clk_o]]
-set_output_delay -clock clk_io -max $io_max $outputs
-set_output_delay -clock clk_io -min $io_min $outputs
+set_output_delay -clock clk_io -max $io_max [all_outputs]
+set_output_delay -clock clk_io -min $io_min [all_outputs]
 set_load 2.0 [all_outputs]
