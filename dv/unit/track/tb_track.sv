@@ -230,6 +230,7 @@ module tb_track;
     int sec;
     int acc[10];
     bit saturated;
+    bit first_integration;
     bit [3:0] carr_gen;
     bit [3:0] code_gen;
     bit [2:0] lock;
@@ -425,12 +426,14 @@ module tb_track;
         d.carr_mode = olt_loop_mode_e'(carr_mode);
         d.code_mode = olt_loop_mode_e'(code_mode);
         d.commit = arm_pending && arm_cycle + 3 <= now;
+        d.first = first_integration;
         expected.push_back(d);
         expected_cfg.push_back(loop_cfg);
         awaiting = 1'b1;
         dump_sample = count;
         foreach (acc[i]) acc[i] = 0;
         saturated = 1'b0;
+        first_integration = 1'b0;
         // Commit sampled in this read stage
         if (arm_pending && arm_cycle + 3 <= now) begin
           arm_pending = 1'b0;
@@ -529,6 +532,7 @@ module tb_track;
     m.carr_gen = channel_carr_gen[channel] + 4'd1;
     m.code_gen = channel_code_gen[channel] + 4'd1;
     m.start_sample = start;
+    m.first_integration = 1'b1;
     first = ((start_chip - 21) % code_len + code_len) % code_len;
     base = DescBase + ApbAddrWidth'(channel) * DescStride;
     handoff_desc = '0;
@@ -693,12 +697,16 @@ module tb_track;
         if (dump !== want) begin
           $display("ERROR: dump of channel %0d at %0d differs from the model", dump.channel,
                    dump.count);
-          $display("  got  count %0d corr %h sat %0b gen %0d/%0d rates %h/%h len %0d", dump.count,
-                   dump.corr, dump.saturated, dump.carr_gen, dump.code_gen, dump.carr_rate,
-                   dump.code_rate, dump.int_len);
-          $display("  want count %0d corr %h sat %0b gen %0d/%0d rates %h/%h len %0d", want.count,
-                   want.corr, want.saturated, want.carr_gen, want.code_gen, want.carr_rate,
-                   want.code_rate, want.int_len);
+          $display("  got  count %0d corr %h sat %0b gen %0d/%0d rates %h/%h len %0d",
+                   dump.count, dump.corr, dump.saturated, dump.carr_gen, dump.code_gen,
+                   dump.carr_rate, dump.code_rate, dump.int_len);
+          $display("       disc %0d modes %0d/%0d commit %0b first %0b", dump.disc, dump.carr_mode,
+                   dump.code_mode, dump.commit, dump.first);
+          $display("  want count %0d corr %h sat %0b gen %0d/%0d rates %h/%h len %0d",
+                   want.count, want.corr, want.saturated, want.carr_gen, want.code_gen,
+                   want.carr_rate, want.code_rate, want.int_len);
+          $display("       disc %0d modes %0d/%0d commit %0b first %0b", want.disc, want.carr_mode,
+                   want.code_mode, want.commit, want.first);
           errors++;
         end
         models[found].dumps_checked++;
