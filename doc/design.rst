@@ -132,7 +132,10 @@ end with ``PSLVERR``; the unit must then have changed nothing. Each soft
 reset is a one-cycle ``srst_req`` pulse; the unit raises ``srst_busy`` from
 the next cycle until the reset has ended, and ``olt_regs`` stalls accesses
 to the unit's range while the bit is pending or busy. Interrupt events are
-one-cycle pulses into ``IRQ_STATUS``.
+one-cycle pulses into ``IRQ_STATUS``. The tracking engine's port relies on
+the request dropping for one cycle after ``ready`` (``request_gap_a``), so
+that no access starts in the two cycles after a ``CH_POOL`` write
+(``pool_write_gap_a``), and ``olt_regs`` meets this.
 
 Frame and slot
 ~~~~~~~~~~~~~~

@@ -229,7 +229,10 @@ Tests not run, failing or weak
        ``GO`` instead. The refusal is shown only by the hand-off proof's
        cover ``ho_race_refused_c`` (``make formal_handoff``). The hold also
        relies on the register port starting an access no sooner than three
-       cycles after a ``CH_POOL`` write, as ``olt_regs`` does.
+       cycles after a ``CH_POOL`` write and on its request dropping for a
+       cycle after every ready, as ``olt_regs`` does. Both are assertions
+       in simulation (``pool_write_gap_a``, ``request_gap_a``). No proof
+       covers ``olt_regs`` together with the hand-off.
    * - Time base restart at the top level
      - ``acq_test`` (case ``dwell_restart``) restarts the time base between
        two captures of a 3 ms x 4 dwell, but no top-level test does, and the

@@ -495,7 +495,13 @@ the pool bit's multiplexer. An APB ``CH_POOL`` write that clears the chosen
 bit after the take therefore cannot let a ``GO`` or a descriptor word in
 before the hand-off's own. The take and pick cycles need no hold, because
 the channel's pool bit is still set then, and the next access starts at
-least three cycles after the first cycle of a ``CH_POOL`` write. From the
+least three cycles after the first cycle of a ``CH_POOL`` write
+(``pool_write_gap_a`` in ``olt_ctx_csr``, ``ho_pool_write_gap_a`` in the
+hand-off proof). The hold also needs the request to drop for a cycle after
+the ready of a ``GO`` write (``request_gap_a``). A ``CH_POOL`` write that
+followed at once would pool the channel a cycle before its ``GO`` is
+pending, and a hand-off taking the pool then loads a channel that APB
+has started. The proof without that gap fails ``ho_load_idle_a``. From the
 row write until ``GO`` is pending, the hand-off's control event makes
 descriptor accesses wait. The hand-off proof states this window (see `Formal
 proofs`_).

@@ -115,6 +115,7 @@ module olt_handoff_fv
   logic desc_access;
   logic [ApbAddrWidth-1:0] desc_offset;
   logic [ChannelWidth-1:0] desc_channel;
+  logic [2:0] pool_write_age_q;
 
   assign csr_first = csr_req_i.valid && !csr_open_q;
   assign pool_word = csr_req_i.addr[3:2];
@@ -203,6 +204,7 @@ module olt_handoff_fv
       csr_open_q <= 1'b0;
       csr_ready_q <= 1'b0;
       ref_pool_q <= '0;
+      pool_write_age_q <= '0;
       handoff_open_q <= 1'b0;
       snap_q <= '0;
       apb_cleared_q <= '0;
@@ -230,6 +232,7 @@ module olt_handoff_fv
       csr_ready_q <= csr_rsp.ready;
       csr_req_q   <= csr_req_i;
       ref_pool_q  <= ref_pool_d;
+      pool_write_age_q <= {pool_write_age_q[1:0], pool_word_write};
       if (csr_first) begin
         desc_write_q <= csr_req_i.write && desc_access;
         ctrl_go_q <= csr_req_i.write && desc_access && desc_offset[6:2] == '0 && csr_req_i.wdata[0];
@@ -414,6 +417,10 @@ module olt_handoff_fv
       (handoff_open_q && handoff_rsp.ok == loaded_q &&
       handoff_rsp.channel == (loaded_q ? loaded_channel_q : '0)));
 
+  // Register port: no access starts in the two cycles after a CH_POOL write
+  ho_pool_write_gap_a :
+  assert property (@(posedge clk_i) !rst_ni || !(csr_first && pool_write_age_q[1:0] != '0));
+
   // Progress: answered within PortWait + 3 cycles of a request with the port ready
   ho_answer_bound_a :
   assert property (@(posedge clk_i) !rst_ni || answer_wait_q <= ($clog2(
@@ -437,6 +444,9 @@ module olt_handoff_fv
 
   ho_second_load_c :
   cover property (@(posedge clk_i) rst_ni && handoff_we && owned_q != '0);
+
+  ho_pool_write_gap_c :
+  cover property (@(posedge clk_i) rst_ni && csr_first && pool_write_age_q[2]);
 
   ho_answer_bound_c :
   cover property (@(posedge clk_i) rst_ni && handoff_rsp.done && answer_wait_q == ($clog2(
