@@ -398,7 +398,7 @@ in the same way before its RTL.
      - The write check takes a load in its final stage from the lane, and
        an ``ARM`` fetched before any load leaves its ``INT_LEN`` for the
        load. The specification lets either check take it, never neither.
-     - ``top_short_arm``, tracking debug bench (early short ``ARM``)
+     - ``top_short_arm`` (early short ``ARM``)
    * - 31
      - An ``ARM`` check that reads ``CODE_LEN`` from the row sees the code
        of the next start when firmware has already written it, and accepts

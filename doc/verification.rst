@@ -65,6 +65,55 @@ Measurement records are compared in epoch order. A test fails when a record
 differs, when the model expects a record that never arrives, or when a
 record arrives that the model did not produce.
 
+Tracking engine
+~~~~~~~~~~~~~~~
+
+``olt_ctx`` has no testbench of its own. An earlier debug bench compared its
+dumps, measurement entries and merges with a channel model written into the
+bench. It ran outside CI, failed on every first dump after the first bit
+was added to the dump, and was removed once corrected, because CI has no
+time to spare. The top-level tests below check the same behaviour at the
+ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Behaviour
+     - Tests
+   * - Refusals and reset values of the tracking registers
+     - ``regs_refused``, ``regs_reset``
+   * - Dumps on LFSR codes, memory codes with a secondary code, BOC(1,1)
+       and spacings 1 to 40
+     - ``top_track``, ``top_short_boundary``, ``top_memcode_rewind``,
+       ``top_e1_track``, ``top_spacing``
+   * - Every channel dumping in one sample, ``LATENCY_MAX``
+     - ``top_all96``, ``top_latency_def``
+   * - Commits of spacing and rates, 96 commits on one sample, writes to an
+       armed shadow refused
+     - ``top_spacing``, ``top_arm96``, ``top_arm_stop``
+   * - Stop and restart, ``START_COUNT`` written back
+     - ``top_arm_stop``, ``top_memcode_rewind``, ``top_short_refused``
+   * - Late and short starts, ``ARM`` checked at its write or at the load
+     - ``top_short_refused``, ``top_short_arm``, ``top_late_arm``,
+       ``top_arm_running_len``
+   * - Hand-off to the lowest pooled channel, one after another, and with
+       no free channel
+     - ``acq_handoff_wrap``, ``acq_handoff_spacing``, ``acq_no_free_channel``
+   * - Measurement entries
+     - ``top_track``, ``top_arm96``, ``acq_handoff_spacing``
+   * - Epoch dropped while the latch is held
+     - ``top_meas_hold`` (long suite only)
+   * - Tracking soft reset
+     - ``reset_soft_track``, ``top_short_refused``
+
+Three checks of the bench have no counterpart, because their signals are
+inside ``olt_ctx``. The bench checked that each update merges in the
+channel's first read stage after it arrives, whereas the top-level model
+takes the merge sample from the probe and only the latency is checked. It
+also answered code words after random grant delays, and sent updates after
+random delays with stale generation counts and clear apply bits.
+
 Running
 -------
 

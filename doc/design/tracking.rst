@@ -611,38 +611,8 @@ alone. The wiped-off sample is at most 9 in magnitude, so 800,000 samples
 (20 ms) reach 7,200,000 and stay below the 24-bit limit of 8,388,607. The
 code replica and the accumulators add no loss.
 
-Debug bench
-~~~~~~~~~~~
+Verification
+~~~~~~~~~~~~
 
-``dv/unit/track/run.sh`` builds ``olt_ctx`` with a bench that drives frames,
-register accesses, a code SRAM with random grants, a loop engine stand-in
-and a measurement reader, and compares every dump, measurement entry and
-merge probe event with a channel model in the bench. The directed sequence
-covers LFSR and memory codes with secondary codes, BOC, all spacings, five
-lanes dumping in one cycle, a commit, stop and automatic restart, a late
-start, short starts (alone, late as well, and through an ``ARM`` written
-before the load), ``ARM`` writes checked against the running ``L``,
-hand-off, an epoch drop, ``LATENCY_MAX`` and the soft reset. The
-stress sequence starts all 96 channels on one sample with a loop stand-in
-that accepts one dump every 8 cycles and answers 150 cycles later, then
-arms all 96 channels between two boundaries so that they commit on one
-sample. The stand-in keeps the configuration entries written on
-``cfg_write``, checks that every dump names an entry holding the
-configuration of its integration, and answers each ``commit`` dump on
-``commit_taken``.
-
-.. list-table:: Debug bench results (``dv/unit/track/run.sh``, seed 1)
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Sequence
-     - Result
-   * - Directed
-     - 1,030 checks passed, 0 failed: 112 dumps, 112 merges, 3 records
-   * - Stress
-     - 5,073 checks passed, 0 failed: 732 dumps; ``LATENCY_MAX`` 79
-       frames (948 cycles); 96 commits on one sample, every ``ARM`` clear
-       800 frames later
-
-The channel model in the bench was written from the interface specification
-by the designer of the RTL, so it is not an independent reference.
+The tracking engine has no testbench of its own. The verification guide,
+section "Tracking engine", lists the top-level tests that check it.
