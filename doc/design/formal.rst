@@ -632,7 +632,7 @@ runs in the same call.
      - Unbounded
      - Pass
      - 171 s
-     - ``formal_handoff``
+     - ``formal``
    * - ``ho_race_load_c``, ``ho_race_refused_c``, ``ho_none_free_c``,
        ``ho_apb_refused_c``, ``ho_second_load_c``, ``ho_answer_bound_c``,
        ``ho_pool_write_gap_c``
@@ -645,9 +645,8 @@ runs in the same call.
        the 12-cycle bound and the three-cycle gap are tight
      - yices
      - 24 cycles
-     - Reached at steps 6, 9, 5, 6, 10, 15 and 5 (112 s in
-       ``formal_handoff``)
-     - 32 s
+     - Reached at steps 6, 9, 5, 6, 10, 15 and 5
+     - 112 s
      - ``formal``
 
 The task times are those of the ``formal_proofs`` printout. The rows of
@@ -677,6 +676,10 @@ channels once and drained once. The ``small`` and ``cover`` rows of the
 dump queue are from ``python3 dv/formal/run_formal.py olt_dump_queue`` on a
 machine with a load average of about 30 on 8 cores, where the ``bmc`` task
 took 321 s against its 24 s in the run above.
+
+The rows of ``ho_pool_write_gap_a`` and of the hand-off covers give the task
+times of a later ``make formal_handoff`` on two shared cores, which passed
+all 25 hand-off properties and the bench.
 
 Bounds at the ports
 ~~~~~~~~~~~~~~~~~~~
