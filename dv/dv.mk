@@ -151,6 +151,19 @@ $(JAMMER_BUDGET_BIN): dv/scripts/jammer_budget.cpp $(MODEL_LIB)
 jammer_budget: $(JAMMER_BUDGET_BIN)
 	$(JAMMER_BUDGET_BIN) --seed $(SEED) $(BUDGET_ARGS)
 
+# Closed-loop tracking loss on the model against the loss that the configured loop bandwidths give, first without
+# interference, then in the band-1 jammer scenario, outside CI. LOSS_ARGS passes other settings, such as --ms 1000.
+LOOP_LOSS_BIN := $(SIM_DIR)/loop_loss
+
+$(LOOP_LOSS_BIN): dv/scripts/loop_loss.cpp $(MODEL_LIB)
+	@mkdir -p $(SIM_DIR)
+	g++ -O2 -std=c++17 -Idv/model -o $@ dv/scripts/loop_loss.cpp $(MODEL_LIB)
+
+.PHONY: loop_loss
+loop_loss: $(LOOP_LOSS_BIN)
+	$(LOOP_LOSS_BIN) --seed $(SEED) --cw 0 --pulses 0 $(LOSS_ARGS)
+	$(LOOP_LOSS_BIN) --seed $(SEED) $(LOSS_ARGS)
+
 # Two-tone settling of the notch cascade in NumPy, outside CI. NOTCH_ARGS passes other cases to the script.
 .PHONY: notch_two_tone
 notch_two_tone:
