@@ -201,8 +201,27 @@ Tests not run, failing or weak
        table's phase error. On the model a channel at +100 Hz lost 0.57 dB
        in the correlator with its loops open, against 0.21 and 0.23 dB at
        -1.8 and +2.0 kHz (``make jammer_budget BUDGET_ARGS="--open-loop
-       1"``). Closing the loops cost another 0.3 to 0.45 dB on every channel,
-       which was not traced.
+       1"``). These figures come from C/N0 estimates over windows of 8
+       dumps. Against the noise-free signal the table costs 0.26 dB on all
+       three channels (``make loop_loss``), and the rest at +100 Hz is the
+       table's phase error changing from dump to dump, which the estimate
+       reads as noise. Closing the loops cost another 0.3 to 0.45 dB, which
+       the next two lines explain.
+   * - Code discriminator offset behind the notches
+     - With both notch sections on, the open-loop code discriminator at
+       spacing 2 is zero with the replica 0.028 to 0.038 chips early,
+       because the sections' phase response skews the correlation peak.
+       The DLL settles there and loses 0.23 to 0.33 dB of signal in the
+       band-1 jammer scenario (``make loop_loss``, loop engine section of
+       the design). At spacing 1 it lost about 0.1 dB less in a 400 ms
+       run. The specification states no code accuracy under interference.
+   * - C/N0 estimate with the loops closed
+     - The carrier loop turns the NCO after each dump by part of that
+       dump's noise, so the estimate over a window of 8 dumps reads about
+       0.2 dB lower with the loops closed than with the NCO words from
+       truth, although the signal loses less than 0.05 dB without
+       interference (``make loop_loss``). The FLL gains of the tests, which
+       stay on after pull-in, add to it.
    * - Two-tone notch coverage at the top level
      - ``top_jammer_band1`` and ``top_notch_two_tone`` apply the two-tone
        limits on the design at spacings of 1 MHz and 5.4 to 6.0 MHz. The

@@ -149,6 +149,13 @@ Running
        (``dv/scripts/jammer_budget.cpp``). ``BUDGET_ARGS`` sets other
        front-end settings, such as ``--thresh 768``, or ``--clean 1`` for
        the signals alone.
+   * - ``make loop_loss``
+     - Runs the band-1 channels of ``top_jammer_band1`` on the model with
+       the loops closed and open, without interference and then with the
+       test's CWs and pulses (``dv/scripts/loop_loss.cpp``), and fails when
+       the closed-loop signal loss exceeds the loss that the configured
+       loop bandwidths give by more than 0.1 dB (loop engine section of the
+       design). ``LOSS_ARGS`` passes other settings, such as ``--fll 0``.
    * - ``make notch_two_tone``
      - Runs the notch cascade's arithmetic in NumPy
        (``dv/scripts/notch_two_tone.py``) on the two-tone case of the
