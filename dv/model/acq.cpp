@@ -19,11 +19,13 @@ bool AcqConfig::refused() const {
 
 void AcqResampler::reset() { *this = AcqResampler(); }
 
-AcqResampler::Output AcqResampler::step(uint64_t count, const Sample& sample, const AcqConfig& config) {
+AcqResampler::Output AcqResampler::step(uint64_t count, uint64_t arrival, const Sample& sample,
+                                        const AcqConfig& config) {
   Output out;
   if (!open_) {
     open_ = true;
     first_count_ = count;
+    first_arrival_ = arrival;
     first_frac_ = phi_;
     sum_i_ = 0;
     sum_q_ = 0;
@@ -53,6 +55,8 @@ AcqResampler::Output AcqResampler::step(uint64_t count, const Sample& sample, co
     out.sample.q = requantize(sum_q_);
     out.first_count = first_count_;
     out.last_count = count;
+    out.first_arrival = first_arrival_;
+    out.last_arrival = arrival;
     out.first_frac = first_frac_;
     index_ = (index_ + carries) % config.half_chips();
     open_ = false;
@@ -63,13 +67,15 @@ AcqResampler::Output AcqResampler::step(uint64_t count, const Sample& sample, co
 bool AcqCaptureBuilder::add(const AcqResampler::Output& out) {
   if (!out.valid || capture_.samples.size() >= length_) return capture_.samples.size() >= length_;
   if (!started_) {
-    if (out.index != 0 || out.first_count < first_frame_) return false;
+    if (out.index != 0 || out.first_arrival < first_frame_) return false;
     started_ = true;
     capture_.count = out.first_count;
     capture_.frac = out.first_frac;
+    capture_.first_arrival = out.first_arrival;
   }
   capture_.samples.push_back(out.sample);
   capture_.last = out.last_count;
+  capture_.last_arrival = out.last_arrival;
   return capture_.samples.size() >= length_;
 }
 
@@ -92,7 +98,7 @@ std::vector<AcqCapture> acq_take_captures(const AcqConfig& config, const std::ve
     for (; next < outputs.size() && !complete; ++next) complete = builder.add(outputs[next]);
     if (!complete) break;
     captures.push_back(builder.capture());
-    first_frame = builder.capture().last + kAcqCaptureGap;
+    first_frame = builder.capture().last_arrival + kAcqCaptureGap;
   }
   return captures;
 }
@@ -105,6 +111,18 @@ int acq_boc_step_replays(const AcqConfig& config) {
 
 uint64_t acq_boc_step_frame(const AcqConfig& config, uint64_t run0_last) {
   return run0_last + uint64_t(acq_boc_step_replays(config)) * kAcqCaptureGap;
+}
+
+// Restart of the time base
+
+void AcqRestartWatch::start() { *this = AcqRestartWatch(); }
+
+void AcqRestartWatch::frame(uint64_t count, uint64_t arrival) {
+  if (count == 0 && seen_ && !restart_) {
+    restart_ = true;
+    restart_arrival_ = arrival;
+  }
+  seen_ = true;
 }
 
 // Grid

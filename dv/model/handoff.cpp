@@ -4,6 +4,11 @@
 
 namespace olt_model {
 
+// The start count of the hand-off belongs to the running time base, so a restart cancels it
+bool handoff_runs(bool handoff_enabled, bool detect, bool restart_before_handoff) {
+  return handoff_enabled && detect && !restart_before_handoff;
+}
+
 Descriptor handoff_descriptor(const HandoffInput& in) {
   const uint64_t length = in.search.code_len;
   uint64_t start = in.compute_count + kHandoffLead;

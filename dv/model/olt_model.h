@@ -285,6 +285,8 @@ struct HandoffInput {
 };
 constexpr uint64_t kHandoffLead = 4096;
 Descriptor handoff_descriptor(const HandoffInput& in);
+// A search hands off when HO_EN and DETECT are set and no time base restart came before the hand-off began
+bool handoff_runs(bool handoff_enabled, bool detect, bool restart_before_handoff);
 
 // Code SRAM contents, shared by all channels
 class CodeMemory {
@@ -762,9 +764,16 @@ class AcqResampler {
     uint64_t first_count = 0;  // first frame added
     uint64_t last_count = 0;   // frame that closed it
     uint32_t first_frac = 0;   // phi before that frame's advance
+    uint64_t first_arrival = 0;
+    uint64_t last_arrival = 0;
   };
-  // One frame; returns the output sample that this frame closed, if any
-  Output step(uint64_t count, const Sample& sample, const AcqConfig& config);
+  // One frame; returns the output sample that this frame closed, if any. The arrival number counts the
+  // frames in the order they reach the engine and goes on across a restart of the time base, whose count
+  // starts again at zero. Without a restart it is the count.
+  Output step(uint64_t count, uint64_t arrival, const Sample& sample, const AcqConfig& config);
+  Output step(uint64_t count, const Sample& sample, const AcqConfig& config) {
+    return step(count, count, sample, config);
+  }
 
  private:
   uint32_t theta_ = 0;
@@ -774,6 +783,7 @@ class AcqResampler {
   int64_t sum_q_ = 0;
   bool open_ = false;
   uint64_t first_count_ = 0;
+  uint64_t first_arrival_ = 0;
   uint32_t first_frac_ = 0;
   bool quarter_pending_ = false;
 };
@@ -782,13 +792,16 @@ struct AcqCapture {
   uint64_t count = 0;  // C0
   uint32_t frac = 0;   // F0
   uint64_t last = 0;   // frame that closed the last sample
+  uint64_t first_arrival = 0;
+  uint64_t last_arrival = 0;
   std::vector<AcqSample> samples;
 };
 
 // Frames between the last frame of a capture and the first of the next one of the same run
 constexpr uint64_t kAcqCaptureGap = 4096;
 
-// Collects K x T output samples from the first index-0 output sample that opens at or after first_frame
+// Collects K x T output samples from the first index-0 output sample that opens at or after the frame of
+// arrival number first_frame
 class AcqCaptureBuilder {
  public:
   explicit AcqCaptureBuilder(const AcqConfig& config, uint64_t first_frame = 0)
@@ -805,13 +818,30 @@ class AcqCaptureBuilder {
 
 // Captures one run takes: one, or ceil(NCOH / K) per (pass, bin) and per refinement frequency
 int acq_run_captures(const AcqConfig& config);
-// Captures of one run from the output samples of one resampler time line, by the capture rules
+// Captures of one run from the output samples of one resampler time line, by the capture rules. The
+// first capture opens at or after arrival number first_frame, and the gap before each later one is
+// counted in arrivals.
 std::vector<AcqCapture> acq_take_captures(const AcqConfig& config, const std::vector<AcqResampler::Output>& outputs,
                                           uint64_t first_frame);
 // Replays of the first run's last capture that a BOC search waits out before its quarter-chip step
 int acq_boc_step_replays(const AcqConfig& config);
-// Frame whose advance takes the quarter-chip step, from the frame that closed the first run's last capture
+// Arrival number of the frame whose advance takes the quarter-chip step, from the arrival number of the
+// frame that closed the first run's last capture
 uint64_t acq_boc_step_frame(const AcqConfig& config, uint64_t run0_last);
+
+// Time base restart during a search, from the frames that reach the engine while BUSY is set
+class AcqRestartWatch {
+ public:
+  void start();
+  void frame(uint64_t count, uint64_t arrival);
+  bool restart() const { return restart_; }
+  uint64_t arrival() const { return restart_arrival_; }  // the first frame of count 0 after another
+
+ private:
+  bool seen_ = false;
+  bool restart_ = false;
+  uint64_t restart_arrival_ = 0;
+};
 
 struct AcqPeak {
   uint32_t p = 0;

@@ -211,3 +211,79 @@ MODEL_TEST(acq_boc_step_rule) {
   CHECK_EQ(acq_boc_step_replays(c), 1);
   CHECK_EQ(acq_boc_step_frame(c, 100), uint64_t(100 + 4096));
 }
+
+MODEL_TEST(acq_restart_watch) {
+  // A frame of count 0 after another frame of the search is a restart
+  AcqRestartWatch watch;
+  watch.start();
+  for (uint64_t n = 700; n < 705; ++n) watch.frame(n, n);
+  CHECK(!watch.restart());
+  watch.frame(0, 705);
+  watch.frame(1, 706);
+  watch.frame(0, 900);
+  CHECK(watch.restart());
+  CHECK_EQ(watch.arrival(), uint64_t(705));
+
+  // A search started while the time base is stopped sees count 0 first, which is no restart
+  watch.start();
+  CHECK(!watch.restart());
+  for (uint64_t n = 0; n < 5; ++n) watch.frame(n, 1000 + n);
+  CHECK(!watch.restart());
+
+  // No hand-off after a restart, whatever HO_EN and DETECT say
+  CHECK(handoff_runs(true, true, false));
+  CHECK(!handoff_runs(true, true, true));
+  CHECK(!handoff_runs(false, true, false));
+  CHECK(!handoff_runs(true, false, false));
+}
+
+MODEL_TEST(acq_captures_across_restart) {
+  AcqConfig c;
+  c.code_len = 342;
+  c.resample_rate = 0xE6666666u;
+  c.num_bins = 1;
+  c.coh_len = 10;
+  c.ncoh = 3;
+
+  // One sample sequence, fed once with an unbroken count and once with the count restarted at frame 30,000
+  const uint64_t restart = 30000;
+  const uint64_t command = 5000;
+  AcqResampler plain;
+  AcqResampler broken;
+  std::vector<AcqResampler::Output> plain_outputs;
+  std::vector<AcqResampler::Output> broken_outputs;
+  for (uint64_t n = 0; n < 300000; ++n) {
+    Sample s;
+    uint64_t hash = n * 0x9E3779B97F4A7C15ull;
+    s.i = static_cast<int8_t>(int((hash >> 40) % 7) - 3);
+    s.q = static_cast<int8_t>(int((hash >> 50) % 7) - 3);
+    AcqResampler::Output a = plain.step(n, s, c);
+    AcqResampler::Output b = broken.step(n < restart ? n : n - restart, n, s, c);
+    if (a.valid) plain_outputs.push_back(a);
+    if (b.valid) broken_outputs.push_back(b);
+  }
+  std::vector<AcqCapture> want = acq_take_captures(c, plain_outputs, command);
+  std::vector<AcqCapture> got = acq_take_captures(c, broken_outputs, command);
+  CHECK_EQ(want.size(), size_t(12));
+  CHECK_EQ(got.size(), want.size());
+  if (got.size() != want.size()) return;
+
+  // The gaps are counted in arrivals, so every capture takes the same samples; only counts of the new run move
+  int spanning = 0;
+  for (size_t k = 0; k < got.size(); ++k) {
+    CHECK_EQ(got[k].first_arrival, want[k].count);
+    CHECK_EQ(got[k].last_arrival, want[k].last);
+    CHECK_EQ(got[k].frac, want[k].frac);
+    CHECK_EQ(got[k].count, want[k].count < restart ? want[k].count : want[k].count - restart);
+    bool same = got[k].samples.size() == want[k].samples.size();
+    for (size_t j = 0; same && j < got[k].samples.size(); ++j) {
+      same = got[k].samples[j].i == want[k].samples[j].i && got[k].samples[j].q == want[k].samples[j].q;
+    }
+    CHECK(same);
+    if (want[k].count < restart && want[k].last >= restart) spanning++;
+  }
+
+  // The restart falls inside one capture or one gap, and later captures open at new-run counts
+  CHECK(spanning <= 1);
+  CHECK(got.back().count < got.back().first_arrival);
+}
