@@ -105,6 +105,40 @@ void Harness::enable_time_base() {
   log.info("time base on, frame 0 at cycle %llu", (unsigned long long)frame0_cycle_);
 }
 
+void Harness::stop_time_base(int delay) {
+  if (!time_on_) {
+    log.error("time base stopped while it was not running");
+    return;
+  }
+  for (int word = 0; word < 3; word++) {
+    if (apb.read(regmap::kChActive + 4 * word)) log.error("time base stopped with channels active in word %d", word);
+  }
+
+  // The frame before the strobe has passed the front end and reaches the engines after the stop. With the
+  // default delay of 8 its front-end sample is out two cycles before the stop.
+  uint64_t strobe = source.next_strobe(env.cycle() + 13);
+  source.stop_frames(strobe);
+  while (env.cycle() + 2 < strobe + uint64_t(delay)) env.tick();
+  apb.write(regmap::kCtrl, 0);
+  uint64_t done = apb.result().done_cycle;
+  if (done != strobe + uint64_t(delay)) {
+    log.error("time base stopped in cycle %llu, %lld cycles after the strobe in cycle %llu, aimed at %d",
+              (unsigned long long)done, (long long)(done - strobe), (unsigned long long)strobe, delay);
+  }
+
+  // Take the run's frames through the model, then count the next run from zero
+  notify_frames();
+  while (!source.frames.empty()) {
+    model_frame_step(model_frame);
+    model_frame++;
+  }
+  source.reset_frames();
+  frames_notified_ = 0;
+  time_on_ = false;
+  log.info("time base stopped in cycle %llu after %llu frames", (unsigned long long)done,
+           (unsigned long long)model_frame);
+}
+
 void Harness::set_epoch(uint64_t start, uint32_t period) {
   apb.write(regmap::kEpochStartLo, uint32_t(start));
   apb.write(regmap::kEpochStartHi, uint32_t(start >> 32));

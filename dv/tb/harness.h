@@ -85,6 +85,10 @@ class Harness {
   // Start-up
   void hard_reset(int cycles = 16);
   void enable_time_base();
+  // Clear CTRL.ENABLE with the write completing `delay` cycles (1 to 11) after a band-0 strobe, whose frame
+  // is cut. The model takes the frames of the run that ends, and enable_time_base starts the next run at
+  // count 0. Every channel must be idle.
+  void stop_time_base(int delay = 8);
   bool time_base_on() const { return time_on_; }
   uint64_t frame0_cycle() const { return frame0_cycle_; }
   uint64_t read_stage(uint64_t frame, int slot) const { return frame0_cycle_ + 12 * frame + 24 + slot; }

@@ -18,8 +18,8 @@ void SampleSource::drive(Pins& pins, uint64_t cycle) {
   int position = int(cycle % 12);
   bool strobe = position == phase;
 
-  // Before frame 0 the strobes carry zeros
-  if (!started_ || cycle < frame0_cycle_) {
+  // Before frame 0 and after a stop the strobes carry zeros
+  if (!started_ || cycle < frame0_cycle_ || cycle >= stop_cycle_) {
     pins.band_valid[0] = strobe;
     pins.band_valid[1] = strobe;
     return;
@@ -30,6 +30,7 @@ void SampleSource::drive(Pins& pins, uint64_t cycle) {
     uint64_t count = (cycle - frame0_cycle_) / 12;
     current_ = Frame();
     current_.count = count;
+    current_.reaches_engine = cycle + 12 < stop_cycle_;
     current_.raw = generator_.next();
     for (int band = 0; band < 2; band++) {
       current_.present[band] = !missing.count({band, count});

@@ -18,7 +18,15 @@ class SampleSource : public Agent {
   bool running = true;
 
   // Frame 0 starts at this cycle; earlier strobes carry zero samples
-  void start_frames(uint64_t frame0_cycle) { frame0_cycle_ = frame0_cycle; started_ = true; }
+  void start_frames(uint64_t frame0_cycle) {
+    frame0_cycle_ = frame0_cycle;
+    started_ = true;
+    stop_cycle_ = ~0ull;
+  }
+  // Strobes from this cycle on carry zero samples and draw no frame, for a time base that stops after the
+  // strobe of this cycle and before the next one. The frame drawn 12 cycles earlier still passes the front
+  // end but reaches the engines after the stop.
+  void stop_frames(uint64_t cycle) { stop_cycle_ = cycle; }
   bool started() const { return started_; }
   void reset_frames() { started_ = false; next_count_ = 0; }
   uint64_t frame0_cycle() const { return frame0_cycle_; }
@@ -35,6 +43,7 @@ class SampleSource : public Agent {
     uint64_t count = 0;
     std::array<olt_model::RawSample, olt_model::kNumBands> raw{};
     std::array<bool, olt_model::kNumBands> present{};
+    bool reaches_engine = true;
   };
   std::deque<Frame> frames;
   uint64_t frames_sent() const { return next_count_; }
@@ -45,6 +54,7 @@ class SampleSource : public Agent {
   olt_model::SignalGenerator& generator_;
   uint64_t frame0_cycle_ = 0;
   bool started_ = false;
+  uint64_t stop_cycle_ = ~0ull;
   uint64_t next_count_ = 0;
   Frame current_;
 };

@@ -27,6 +27,8 @@ constexpr uint32_t kCaptureCountLo = 0x578;
 constexpr uint32_t kCaptureCountHi = 0x57C;
 constexpr uint32_t kCaptureFrac = 0x580;
 constexpr uint32_t kPeakBase = 0x590;
+constexpr uint32_t kStatusHoOk = 1u << 6;
+constexpr uint32_t kStatusRestart = 1u << 15;
 constexpr uint32_t kIrqAcqDone = 1u << 7;
 constexpr uint32_t kIrqHandoffFail = 1u << 8;
 constexpr double kTwo32 = 4294967296.0;
@@ -67,33 +69,53 @@ AcqBench::AcqBench(Harness& harness, const AcqSearch& capture)
 }
 
 void AcqBench::observe(const SampleSource::Frame& frame) {
-  if (frame.count != next_frame_) {
+  // A restart of the time base counts again from zero, and the capture path goes on
+  if (frame.count == 0 && next_frame_ != 0) {
+    run_starts_.push_back(arrivals_);
+    harness_.log.info("acquisition bench: time base restarted after %llu frames", (unsigned long long)arrivals_);
+  } else if (frame.count != next_frame_) {
     harness_.log.error("acquisition bench: frame %llu follows %llu", (unsigned long long)frame.count,
                        (unsigned long long)next_frame_);
   }
+  if (frame.count == 0) drawn_run_start_ = drawn_;
+  drawn_++;
   int band = capture_.config.band ? 1 : 0;
   Sample sample = front_end_.process(frame.raw[band], frame.present[band], frame.count);
   front_end_samples_.push_back(int8_t(sample.i));
   front_end_samples_.push_back(int8_t(sample.q));
-  if (step_frame_ && frame.count == step_frame_) {
+  next_frame_ = frame.count + 1;
+  if (!frame.reaches_engine) {
+    harness_.log.info("acquisition bench: frame %llu passes the front end but reaches the engine after the stop",
+                      (unsigned long long)frame.count);
+    return;
+  }
+  uint64_t arrival = arrivals_++;
+  if (step_frame_ && arrival == step_frame_) {
     resampler_.quarter_step();
     harness_.log.info("BOC: quarter-chip step in the advance of frame %llu", (unsigned long long)frame.count);
   }
-  AcqResampler::Output out = resampler_.step(frame.count, sample, capture_.config);
+  AcqResampler::Output out = resampler_.step(frame.count, arrival, sample, capture_.config);
   if (recording_ && out.valid) outputs_.push_back(out);
-  next_frame_ = frame.count + 1;
 
   // A capture ends on the last half-chip of a code period, so look for the step frame only there
   if (boc_pending_ && !step_frame_ && out.valid && out.index == capture_.config.half_chips() - 1) find_step_frame();
 }
 
+uint64_t AcqBench::count_of(uint64_t arrival) const {
+  uint64_t start = 0;
+  for (uint64_t run_start : run_starts_) {
+    if (run_start <= arrival) start = run_start;
+  }
+  return arrival - start;
+}
+
 // The step frame follows the first run's last capture by the replays of that capture
 void AcqBench::find_step_frame() {
-  std::vector<AcqCapture> first = acq_take_captures(search_.config, outputs_, command_frame_);
+  std::vector<AcqCapture> first = first_run_captures();
   if (int(first.size()) != acq_run_captures(search_.config)) return;
-  step_frame_ = acq_boc_step_frame(search_.config, first.back().last);
+  step_frame_ = acq_boc_step_frame(search_.config, first.back().last_arrival);
   harness_.log.info("BOC: first run's captures end at frame %llu, step frame %llu (%d replays)",
-                    (unsigned long long)first.back().last, (unsigned long long)step_frame_,
+                    (unsigned long long)first.back().last, (unsigned long long)count_of(step_frame_),
                     acq_boc_step_replays(search_.config));
 }
 
@@ -181,11 +203,11 @@ void AcqBench::start(const AcqSearch& search, uint64_t done_at) {
   }
 
   // Keep the outputs from shortly before the command on
-  uint64_t now = harness_.current_frame();
+  uint64_t now = arrivals_;
   auto prune = [now](std::vector<AcqResampler::Output>& outputs) {
     std::vector<AcqResampler::Output> kept;
     for (const AcqResampler::Output& out : outputs) {
-      if (out.first_count + 2000 >= now) kept.push_back(out);
+      if (out.first_arrival + 2000 >= now) kept.push_back(out);
     }
     outputs.swap(kept);
   };
@@ -213,6 +235,11 @@ void AcqBench::start(const AcqSearch& search, uint64_t done_at) {
   static Block timing;
   timing.set_frame0_cycle(harness_.frame0_cycle());
   command_frame_ = timing.front_end_frame(result.done_cycle);
+  command_arrival_ = arrival_of(command_frame_);
+
+  // BUSY is set in the cycle after the command at the latest, and a frame reaches the engine 12 cycles after
+  // the front end, so the frame before the command frame can be the first one that the search sees
+  busy_arrival_ = arrival_of(timing.front_end_frame(result.done_cycle > 11 ? result.done_cycle - 11 : 0));
   boc_pending_ = search.config.boc;
   step_frame_ = 0;
   harness_.log.info("search started at frame %llu (command frame %llu): L %d, %d bins, %d x %d periods, BOC %d, HO_EN %d",
@@ -221,8 +248,12 @@ void AcqBench::start(const AcqSearch& search, uint64_t done_at) {
                     search.config.handoff);
 }
 
+std::vector<AcqCapture> AcqBench::first_run_captures() const {
+  return acq_take_captures(search_.config, outputs_, command_arrival_);
+}
+
 uint64_t AcqBench::capture_end_frame() const {
-  std::vector<AcqCapture> captures = acq_take_captures(search_.config, outputs_, command_frame_);
+  std::vector<AcqCapture> captures = first_run_captures();
   if (int(captures.size()) != acq_run_captures(search_.config)) return 0;
   return captures.back().last;
 }
@@ -262,13 +293,30 @@ void AcqBench::check(AcqOutcome& outcome) {
     return;
   }
 
+  // Frames that had reached the engine when the search was seen done; a stopped time base sends none
+  uint64_t done_arrival = arrivals_ - 1;
+  uint64_t frame0 = harness_.frame0_cycle();
+  if (harness_.time_base_on() && outcome.done_cycle >= frame0 + 24) {
+    done_arrival = std::min(done_arrival, arrival_of((outcome.done_cycle - frame0 - 24) / 12));
+  }
+
+  // Restart of the time base while the search was busy
+  AcqRestartWatch watch;
+  watch.start();
+  for (uint64_t arrival = busy_arrival_; arrival <= done_arrival; arrival++) watch.frame(count_of(arrival), arrival);
+  outcome.restart = watch.restart();
+  if (outcome.restart) {
+    harness_.log.info("time base restart seen by the search at frame %llu after the command",
+                      (unsigned long long)(watch.arrival() - command_arrival_));
+  }
+  expect_eq(harness_, (outcome.status & kStatusRestart) != 0, outcome.restart, "STATUS.RESTART");
+
   // Captures of the first run from the command on, by the capture rules
-  uint64_t done_frame = (outcome.done_cycle - harness_.frame0_cycle()) / 12;
-  std::vector<AcqCapture> first = acq_take_captures(config, outputs_, command_frame_);
-  if (int(first.size()) != acq_run_captures(config) || first.back().last > done_frame) {
+  std::vector<AcqCapture> first = first_run_captures();
+  if (int(first.size()) != acq_run_captures(config) || first.back().last_arrival > done_arrival) {
     uint64_t count = apb.read(kCaptureCountLo) | uint64_t(apb.read(kCaptureCountHi)) << 32;
     harness_.log.error("search done at frame %llu before the model's %d captures were complete (%zu taken, CAPTURE_COUNT "
-                       "%llu)", (unsigned long long)done_frame, acq_run_captures(config), first.size(),
+                       "%llu)", (unsigned long long)count_of(done_arrival), acq_run_captures(config), first.size(),
                        (unsigned long long)count);
     for (const AcqCapture& capture : first) {
       harness_.log.info("model capture frames %llu to %llu", (unsigned long long)capture.count,
@@ -279,7 +327,7 @@ void AcqBench::check(AcqOutcome& outcome) {
   }
   harness_.log.info("model capture at frame %llu fraction 0x%08x, %llu frames after the command frame, %zu capture(s)",
                     (unsigned long long)first[0].count, first[0].frac,
-                    (unsigned long long)(first[0].count - command_frame_), first.size());
+                    (unsigned long long)(first[0].first_arrival - command_arrival_), first.size());
 
   // Model search, and for BOC the second run on its own captures
   uint32_t design_run = (outcome.status >> 7) & 1;
@@ -293,7 +341,7 @@ void AcqBench::check(AcqOutcome& outcome) {
     outcome.model_run = 0;
     outcome.runs = {run0};
     outcome.run_captures = {first};
-    if (config.boc && !take_second_run(outcome, done_frame)) return;
+    if (config.boc && !take_second_run(outcome, done_arrival)) return;
     outcome.model_valid = true;
   } catch (const std::exception& error) {
     harness_.log.error("model search: %s", error.what());
@@ -329,33 +377,37 @@ void AcqBench::check(AcqOutcome& outcome) {
   uint32_t irq = apb.read(regmap::kIrqStatus);
   expect_true(harness_, irq & kIrqAcqDone, "IRQ_STATUS.ACQ_DONE not set at the end of the search");
   apb.write(regmap::kIrqStatus, kIrqAcqDone);
-  bool handoff_expected = config.handoff && model.detect;
+  bool handoff_expected = handoff_runs(config.handoff, model.detect, outcome.restart);
   expect_eq(harness_, (outcome.status >> 5) & 1, handoff_expected, "STATUS.HO_DONE");
+  if (outcome.restart) {
+    expect_eq(harness_, outcome.status & kStatusHoOk, 0, "STATUS.HO_OK after a restart");
+    expect_eq(harness_, irq & kIrqHandoffFail, 0, "IRQ_STATUS.HANDOFF_FAIL after a restart");
+  }
   if (handoff_expected && (outcome.status & (1u << 6))) check_handoff(outcome);
 }
 
 // Run 1 by the capture rules after the step frame, and the run the search keeps
-bool AcqBench::take_second_run(AcqOutcome& outcome, uint64_t done_frame) {
+bool AcqBench::take_second_run(AcqOutcome& outcome, uint64_t done_arrival) {
   const AcqConfig& config = search_.config;
   boc_pending_ = false;
-  if (!step_frame_ || step_frame_ >= done_frame) {
-    harness_.log.error("BOC: search done at frame %llu, before the step frame %llu", (unsigned long long)done_frame,
-                       (unsigned long long)step_frame_);
+  if (!step_frame_ || step_frame_ >= done_arrival) {
+    harness_.log.error("BOC: search done at frame %llu, before the step frame %llu",
+                       (unsigned long long)count_of(done_arrival), (unsigned long long)count_of(step_frame_));
     return false;
   }
   std::vector<AcqCapture> second = acq_take_captures(config, outputs_, step_frame_ + 1);
-  if (int(second.size()) != acq_run_captures(config) || second.back().last > done_frame) {
+  if (int(second.size()) != acq_run_captures(config) || second.back().last_arrival > done_arrival) {
     uint64_t opens = 0;
     for (const AcqResampler::Output& out : outputs_) {
-      if (out.index == 0 && out.first_count > step_frame_) {
+      if (out.index == 0 && out.first_arrival > step_frame_) {
         opens = out.first_count;
         break;
       }
     }
     harness_.log.error("BOC: search done at frame %llu before the model's second run was captured (%zu of %d "
                        "captures complete, the first opening at frame %llu after step frame %llu)",
-                       (unsigned long long)done_frame, second.size(), acq_run_captures(config),
-                       (unsigned long long)opens, (unsigned long long)step_frame_);
+                       (unsigned long long)count_of(done_arrival), second.size(), acq_run_captures(config),
+                       (unsigned long long)opens, (unsigned long long)count_of(step_frame_));
     uint64_t count = harness_.apb.read(kCaptureCountLo) | uint64_t(harness_.apb.read(kCaptureCountHi)) << 32;
     harness_.log.info("CAPTURE_COUNT %llu, STATUS.RUN %u", (unsigned long long)count, (outcome.status >> 7) & 1);
     report_line_position(count);
@@ -383,6 +435,10 @@ bool AcqBench::take_second_run(AcqOutcome& outcome, uint64_t done_frame) {
 void AcqBench::numpy_check(const AcqOutcome& outcome, const std::vector<uint8_t>& chips) {
   if (!outcome.model_valid) {
     harness_.log.error("NumPy check: no model result to take the captures from");
+    return;
+  }
+  if (run_starts_.size() > 1) {
+    harness_.log.error("NumPy check: its sample file is indexed by count, which a time base restart breaks");
     return;
   }
   const AcqConfig& config = search_.config;

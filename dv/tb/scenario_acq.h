@@ -33,6 +33,8 @@ struct AcqOutcome {
   int channel = -1;
   olt_model::Descriptor descriptor;
   uint64_t done_cycle = 0;
+  // Time base restart while the search was busy, by the model
+  bool restart = false;
 };
 
 // Runs its own front end and capture path beside the design, from frame 0
@@ -61,9 +63,16 @@ class AcqBench {
 
   // Frame that closed the last sample of the first run's captures, by the model; 0 while they are incomplete
   uint64_t capture_end_frame() const;
+  // Captures of the first run of the search in progress, as far as the model has them
+  std::vector<olt_model::AcqCapture> first_run_captures() const;
 
   uint64_t start_frame() const { return start_frame_; }
   uint64_t command_frame() const { return command_frame_; }
+  // Frames that reached the engine since frame 0 of the first run, and the first of the running time base
+  uint64_t arrivals() const { return arrivals_; }
+  uint64_t run_start() const { return run_starts_.back(); }
+  // Signal generator sample of a count of the running time base
+  uint64_t sample_index(uint64_t count) const { return drawn_run_start_ + count; }
   uint32_t bin_step_word(const AcqSearch& search) const;
 
  private:
@@ -81,6 +90,17 @@ class AcqBench {
   std::vector<int8_t> front_end_samples_;
   uint64_t start_frame_ = 0;
   uint64_t command_frame_ = 0;
+
+  // Arrival numbers count the frames of every run of the time base in order. Captures, their gaps and the
+  // BOC step frame are placed by arrival, and each run's count starts at zero.
+  uint64_t arrivals_ = 0;
+  std::vector<uint64_t> run_starts_{0};
+  uint64_t command_arrival_ = 0;
+  uint64_t busy_arrival_ = 0;
+  uint64_t drawn_ = 0;
+  uint64_t drawn_run_start_ = 0;
+  uint64_t arrival_of(uint64_t count) const { return run_starts_.back() + count; }
+  uint64_t count_of(uint64_t arrival) const;
 
   void observe(const SampleSource::Frame& frame);
   void find_step_frame();
