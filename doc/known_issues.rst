@@ -231,12 +231,23 @@ Tests not run, failing or weak
        relies on the register port starting an access no sooner than three
        cycles after a ``CH_POOL`` write, as ``olt_regs`` does.
    * - Time base restart at the top level
-     - ``acq_test`` (case ``dwell_restart``) restarts the time base between
-       two captures of a 3 ms x 4 dwell, but no top-level test does, and the
-       top-level reference model places later captures by sample count and
-       has no ``STATUS.RESTART``. A search that meets a restart makes no
-       hand-off even when the restart came before the capture that won,
-       which the specification states.
+     - ``acq_restart_search`` restarts the time base once before and once
+       after the capture of a one-capture search. No top-level test
+       restarts it between the captures of a multi-capture dwell. That gap
+       is counted in arrivals by the top-level model and checked there by
+       ``model_test`` (``acq_captures_across_restart``), and in the design
+       only by ``acq_test`` (case ``dwell_restart``). The specification does
+       not say whether the frame whose sample has passed the front end when
+       ``CTRL.ENABLE`` clears still reaches the capture path. The design
+       drops it, which the test takes as the rule.
+   * - Time base stop early in a frame
+     - ``top_time_stop_phase`` fails (known issue in the suite). Clearing
+       ``CTRL.ENABLE`` with the write completing in the cycle of a frame's
+       ``raw_valid`` or in the 6 cycles after it fires ``olt_time``'s
+       assertion ``dfe_in_window_a``, because the front end returns that
+       sample after the time base has stopped. The specification puts no
+       rule on when ``CTRL.ENABLE`` may be cleared. Writes that complete 7
+       to 11 cycles after ``raw_valid`` pass.
    * - Notch filter clock
      - While a disabled section's filter clock is stopped, its registers
        other than the step sequence and ``k`` keep stale values, and that

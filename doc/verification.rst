@@ -1794,6 +1794,26 @@ about an hour.
      - CI
      - Pass, seed 1 (3,369,361 cycles), every result register against the
        model and NumPy over the 12 captures.
+   * - ``acq_restart_search``
+     - Two searches of a 511-chip code at 18 Mcps with ``HO_EN`` and a
+       pooled channel, each meeting a restart of the time base: the first
+       while it waits for its capture, the second after its capture, while
+       the grid replays it. ``STATUS.RESTART`` clear before each restart and
+       after ``CMD.START``, set after it, and the result registers, ``DONE``,
+       no hand-off, ``HANDOFF_FAIL`` clear and ``CH_POOL`` kept against the
+       model. The first capture's ``CAPTURE_COUNT`` lies in the new run and
+       must place the signal within half a chip and 250 Hz.
+     - CI
+     - Pass, seed 1 (706,403 cycles, 7.9 s of CPU time). Capture counts 831
+       (new run) and 29,220 (old run), code error +0.024 chip.
+   * - ``top_time_stop_phase``
+     - ``CTRL.ENABLE`` cleared 1 to 11 cycles after a band-0 strobe, each
+       time after 300 frames, and set again: no design assertion, a
+       stopped ``COUNT_LO``, and the count from zero after the last start
+     - CI
+     - Known issue, seed 1. ``dfe_in_window_a`` fires when the write
+       completes 1 to 6 cycles after the strobe (the previous frame's
+       ``raw_valid`` and the 6 cycles after it).
    * - ``acq_cold`` scenario
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking
        (``make acq_cold_scenario``)

@@ -21,6 +21,7 @@ constexpr uint32_t kStatusError = 1u << 2;
 constexpr uint32_t kStatusRefused = 1u << 3;
 constexpr uint32_t kStatusHoDone = 1u << 5;
 constexpr uint32_t kStatusHoOk = 1u << 6;
+constexpr uint32_t kStatusRestart = 1u << 15;
 constexpr uint32_t kIrqAcqDone = 1u << 7;
 constexpr uint32_t kIrqHandoffFail = 1u << 8;
 
@@ -459,6 +460,104 @@ void test_multi_dwell(Harness& harness, const RunOptions& options) {
   require_dumps(harness, 11, 2);
 }
 
+// Stop the time base for a while and start it again, checking STATUS on either side
+void restart_time_base(Harness& harness, const char* when) {
+  uint32_t before = harness.apb.read(kAcqStatus);
+  expect_eq(harness, before & (kStatusBusy | kStatusRestart), kStatusBusy, "STATUS BUSY and RESTART before the restart");
+  harness.stop_time_base();
+  harness.run_cycles(1000);
+  harness.enable_time_base();
+  harness.run_frames(100);
+  uint32_t after = harness.apb.read(kAcqStatus);
+  harness.log.info("time base restarted %s: STATUS 0x%04x before, 0x%04x after", when, before, after);
+  expect_eq(harness, after & (kStatusBusy | kStatusRestart), kStatusBusy | kStatusRestart,
+            "STATUS BUSY and RESTART after the restart");
+}
+
+// A time base restart while a search waits for its capture, then one while it replays the capture. Neither
+// search hands off. The first capture lies in the new run, so its result registers still place the signal.
+void test_restart_search(Harness& harness, const RunOptions& options) {
+  const double rate = 18e6;
+  const int c = 12;
+  std::mt19937_64 rng(options.seed);
+  int sat = add_short_code(harness, 95, 300.0, 50.0, double(rng() % 500000) / 1000.0, kShortLength, rate);
+  bring_up(harness);
+  harness.load_memory_code(9, harness.generator.primary_code(sat));
+  AcqSearch search = fast_search(9, kShortLength, rate);
+  search.config.num_bins = 1;
+  search.config.handoff = true;
+  AcqBench bench(harness, search);
+  bench.write_capture_config();
+  harness.enable_time_base();
+  harness.apb.write(kChPool, 1u << c);
+  harness.run_frames(300);
+
+  // Restart before the capture: the command lands inside a period's first output sample, so the capture
+  // waits a whole code period, and the time base stops 300 frames into that wait
+  uint64_t period = bench.next_period_start(harness.current_frame() + 400);
+  bench.start(search, bench.raw_valid_cycle(period) + 17);
+  run_until_frame(harness, period + 300);
+  restart_time_base(harness, "before the capture");
+  AcqOutcome before = bench.wait(1500000);
+  bench.check(before);
+  expect_true(harness, before.restart, "model saw no restart in the first search");
+  expect_true(harness, before.model_valid && before.model.detect, "model search did not detect the signal");
+  if (!before.model_valid || before.captures.empty()) return;
+  expect_true(harness, before.captures[0].first_arrival >= bench.run_start(), "first capture opened before the restart");
+  expect_eq(harness, harness.apb.read(kChPool), 1u << c, "CH_POOL after the first search");
+  expect_eq(harness, harness.apb.read(kChActive), 0, "CH_ACTIVE after the first search");
+  harness.apb.write(kIrqStatus, kIrqAcqDone);
+
+  // The capture began after the restart, so the result registers place the signal in the running time base
+  HandoffInput in;
+  in.search.code_len = search.config.code_len;
+  in.p = harness.apb.read(0x590) & 0x7FFF;
+  in.u = int32_t(harness.apb.read(0x594));
+  in.capture_count = harness.apb.read(0x578) | uint64_t(harness.apb.read(0x57C)) << 32;
+  in.capture_frac = harness.apb.read(0x580);
+  in.compute_count = harness.current_frame();
+  in.code_rate = harness.apb.read(0x544);
+  in.code_step = harness.apb.read(0x548);
+  in.carr_rate = harness.apb.read(0x53C);
+  in.carr_step = harness.apb.read(0x540);
+  Descriptor desc = handoff_descriptor(in);
+  auto truth = harness.generator.code_phase(sat, bench.sample_index(desc.start.start_count));
+  double error = desc.start.start_chip + desc.start.start_frac / 4294967296.0 - (truth.chip + truth.fraction);
+  error -= kShortLength * std::round(error / kShortLength);
+  double hz = desc.update.carr_rate * kSampleRate / 4294967296.0;
+  std::printf("from CAPTURE_COUNT %llu: code error %+.3f chips at count %llu, carrier %.0f Hz (signal 300 Hz)\n",
+              (unsigned long long)in.capture_count, error, (unsigned long long)desc.start.start_count, hz);
+  expect_true(harness, std::fabs(error) < 0.5, "result registers more than half a chip from truth");
+  expect_true(harness, std::fabs(hz - 300.0) <= 250.0, "result registers more than 250 Hz from truth");
+
+  // Restart after the capture, while the grid replays it: the capture count is one of the old run
+  bench.start(search);
+  expect_eq(harness, harness.apb.read(kAcqStatus) & (kStatusBusy | kStatusRestart), kStatusBusy,
+            "STATUS BUSY and RESTART after CMD.START");
+  uint64_t capture_end = 0;
+  while (capture_end == 0 && harness.current_frame() < bench.start_frame() + 40000) {
+    harness.run_frames(50);
+    capture_end = bench.capture_end_frame();
+  }
+  if (capture_end == 0) {
+    harness.log.error("second search: capture not closed in time");
+    return;
+  }
+  harness.log.info("second search: capture closed at frame %llu, restart at frame %llu",
+                   (unsigned long long)capture_end, (unsigned long long)harness.current_frame());
+  restart_time_base(harness, "after the capture");
+  AcqOutcome after = bench.wait(1500000);
+  bench.check(after);
+  expect_true(harness, after.restart, "model saw no restart in the second search");
+  expect_true(harness, after.model_valid && after.model.detect, "model search did not detect the signal");
+  if (!after.model_valid || after.captures.empty()) return;
+  expect_true(harness, after.captures.back().last_arrival < bench.run_start(), "capture not closed before the restart");
+  expect_eq(harness, harness.apb.read(kChPool), 1u << c, "CH_POOL after the second search");
+  expect_eq(harness, harness.apb.read(kChActive), 0, "CH_ACTIVE after the second search");
+  std::printf("restart searches: capture counts %llu (new run) and %llu (old run), peak 0 p %u and %u\n",
+              (unsigned long long)before.model.capture_count, (unsigned long long)after.model.capture_count,
+              before.model.peaks[0].p, after.model.peaks[0].p);
+}
 
 // One APB write of the race loop and its outcome
 struct RaceWrite {
@@ -708,6 +807,8 @@ void register_acq_tests(std::vector<TestCase>& tests) {
   tests.push_back({"acq_capture_start", 3500000, test_capture_start,
                    "capture start frame for commands at, after and inside a period's first output sample"});
   tests.push_back({"acq_boc", 4000000, test_boc, "BOC search with its quarter-chip rerun against the model and NumPy"});
+  tests.push_back({"acq_restart_search", 2500000, test_restart_search,
+                   "time base restart before and after the capture of a search: RESTART set, no hand-off"});
   tests.push_back({"acq_multi_dwell", 6000000, test_multi_dwell,
                    "multi-capture dwell and refinement on fresh captures against the model and NumPy, hand-off"});
 }

@@ -167,8 +167,30 @@ void test_top_pps_mark(Harness& harness, const RunOptions& options) {
   std::printf("time marks: 12 slots checked, release-cycle edge at cycle %llu\n", (unsigned long long)edge);
 }
 
+// Stop the time base with CTRL.ENABLE cleared 1 to 11 cycles after a strobe, and start it again each time
+void test_stop_phase(Harness& harness, const RunOptions& options) {
+  bring_up(harness);
+  for (int delay = 1; delay <= 11; delay++) {
+    harness.enable_time_base();
+    harness.run_frames(300);
+    harness.log.info("stopping %d cycles after a strobe", delay);
+    harness.stop_time_base(delay);
+    harness.run_cycles(200);
+    uint32_t stopped = harness.apb.read(kCountLo);
+    harness.run_cycles(200);
+    expect_eq(harness, harness.apb.read(kCountLo), stopped, "COUNT_LO moving while the time base is stopped");
+  }
+  harness.enable_time_base();
+  harness.run_frames(100);
+  uint32_t count = harness.apb.read(kCountLo);
+  std::printf("time base stopped at 11 phases of the frame, COUNT_LO %u after the last start\n", count);
+  expect_true(harness, count >= 100 && count < 200, "COUNT_LO after the last start");
+}
+
 }  // namespace
 
 void register_time_tests(std::vector<TestCase>& tests) {
   tests.push_back({"top_pps_mark", 400000, test_top_pps_mark, "PPS and time mark exact to the cycle against the model"});
+  tests.push_back({"top_time_stop_phase", 200000, test_stop_phase,
+                   "CTRL.ENABLE cleared at every cycle of a frame and set again"});
 }
