@@ -110,7 +110,9 @@ After a start the FIFO is empty, and the first two words can be short (the
 start falls inside a word, and the next word can be the short last word),
 so the replay can wait for the first words of a pass. The FIFO is full
 before the third word is finished (``rep_primed_a``), and from then on it
-never runs dry (``rep_keeps_up_a``). Both are proved for any code length
-from 256 to 10,230 chips and a port that takes a request within 8 cycles of
-its offer. The preload of a pass shifts 1,024 half-chips (16 words) before
+never runs dry (``rep_keeps_up_a``). Both are proved for code lengths of
+256 to 287 chips, whose last word takes every length from 0 to 31 chips,
+and a port that takes a request within 8 cycles of its offer. A longer code
+only adds whole words, and it is checked by the same assertions in
+simulation but not proved. The preload of a pass shifts 1,024 half-chips (16 words) before
 the first sample, so the replay itself never waits for the replica.

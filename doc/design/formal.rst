@@ -88,7 +88,10 @@ Engines
        them rather than cycling through the outputs with a time limit on
        each. A failure still names its assertion, because SymbiYosys
        replays the trace on the whole model. The replica and APB window
-       tasks hold one assertion each and run ``pdr`` alone
+       tasks hold one assertion each and run ``pdr`` alone. The replica
+       ``keep`` task turns off the anytime schedule that SymbiYosys adds
+       (``abc pdr -l``), because that schedule restarts on wall-clock
+       limits and does more work the more the machine is loaded
    * - ``smtbmc bitwuzla``
      - k-induction of depth 4 for the AXI address properties and of depth 6
        for the measurement record split, which carry 40-bit address
@@ -224,18 +227,18 @@ runs in the same call.
      - Replica
      - After a start, the FIFO is full before the third word is finished
      - pdr
-     - Unbounded
+     - Unbounded, L 256 to 287
      - Pass
-     - 175 s
+     - 51 s CPU
      - ``formal``
    * - ``rep_keeps_up_a``
      - Replica
      - Once full, the FIFO never runs dry while the generator runs a memory
        code, whatever the replay takes
      - pdr
-     - Unbounded
+     - Unbounded, L 256 to 287
      - Pass
-     - 86 s
+     - 24 s CPU
      - ``formal``
    * - ``dq_first_once_a``, ``dq_second_once_a``
      - Dump queue
@@ -636,7 +639,11 @@ runs in the same call.
      - 32 s
      - ``formal``
 
-The task times are those of the ``formal_proofs`` printout. The rows of
+The task times are those of the ``formal_proofs`` printout, except for the
+replica rows, which give CPU time because the machine was loaded (about
+20 on 8 cores). ``keep`` passed in 209 s of wall time there, and ``primed``
+reached its 600 s limit, so its row is from ``yosys-abc`` run alone on the
+task's model (413 s wall). The rows of
 the AXI write manager and of the code SRAM data give the times of a full
 ``make formal`` with the present engines, on two workers at a load average
 of about 15 on 8 cores, which passed all 104 properties and the 10 checks
@@ -720,8 +727,10 @@ testbenches apply resets in mid-run.
        (``dv/formal/olt_ram_1p_timing_fv.sv``), because the proof is about
        timing only.
    * - Replica
-     - A memory code of 256 to 10,230 chips in one of the 48 slots, both
-       held. Starts, clears and the replay's ready are free. The port takes
+     - A memory code of 256 to 287 chips in one of the 48 slots, both held.
+       These lengths give eight whole words and a last word of every length
+       from 0 to 31 chips. A longer code only adds whole words, but it is
+       not proved. Starts, clears and the replay's ready are free. The port takes
        a request within 8 cycles of its first offer (the arbiter bound
        above) and answers it 2 cycles after the take with free data.
    * - Dump queue

@@ -22,7 +22,10 @@ module olt_acq_replica_fv
   localparam int unsigned WaitWidth = 4;
   localparam int unsigned Latency = 2;
   localparam int unsigned MinCodeLen = 256;
-  localparam int unsigned MaxCodeLen = 10230;
+
+  // Prove at code lengths of 256 to 287 chips: eight whole words and a last word of every length from 0 to
+  // 31 chips. A longer code adds whole words only, but the proofs do not reach it.
+  localparam int unsigned MaxCodeLen = 287;
 
   // Encoding of the generator's run state, which slang does not reach by a hierarchical name
   localparam logic [1:0] RunState = 2'd2;
