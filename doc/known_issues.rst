@@ -117,11 +117,9 @@ Features not built or not reachable
        assumed shadow port wait of 9 cycles. The DMA record proofs see the
        engines' clock gate as a wire, so the gate itself is checked in
        simulation only (``make formal``). The replica FIFO is proved for
-       code lengths of 256 to 287 chips only. Its ``primed`` task takes
-       51 s of CPU time alone, but reached its 600 s limit at a load
-       average of about 20 on 8 cores, because ``pdr``'s anytime schedule
-       does more work under load, and without that schedule it had not
-       finished after 58 s of CPU time.
+       code lengths of 256 to 287 chips only, in 82 s of CPU time, which
+       on a machine loaded to an eighth of a core each can still come near
+       the 600 s limit of a task.
 
 Tests not run, failing or weak
 ------------------------------

@@ -934,18 +934,17 @@ two runs 82 s and 129 s. ``pdr`` restarts its schedule on wall-clock time
 limits, so the work it does grows with the load. The run was repeated and
 passed as above. The same can happen in CI on a loaded machine.
 
-The replica proofs now run at code lengths of 256 to 287 chips, and
-``keep`` runs ``pdr`` without the anytime schedule (see the formal proofs in
-the design documents). ``keep`` takes 24 s of CPU time and ``primed`` 51 s,
-against 118 to 120 s and 59 to 202 s at the full range of lengths (see the
-list of tries above). In ``python3 dv/formal/run_formal.py
-olt_acq_replica`` at a load average of about 20 on 8 cores, with another
-run of the same proofs on the same two cores, ``keep`` passed in 209 s, and
-``primed`` reached its 600 s limit after more than 90 s of CPU time, because
-its anytime schedule does more work under load. The earlier ``keep`` task
-also reached its limit in these conditions. The ``primed`` figure of 51 s
-is from ``yosys-abc`` run alone on the task's model with the command that
-SymbiYosys runs (413 s wall). ``make formal`` as a whole was not run again.
+The replica proofs now run at code lengths of 256 to 287 chips, as one task
+that ORs both assertions and runs ``pdr`` without the anytime schedule (see
+the formal proofs in the design documents). It took 82 s of CPU time in
+two runs, against 118 to 120 s for ``keep`` and 59 to 202 s for ``primed``
+at the full range of lengths (see the list of tries above), and without the
+anytime schedule its work does not grow with the load. At a load average of
+about 20 on 8 cores the earlier ``keep`` task reached its 600 s limit, and
+so did ``primed`` at the reduced range with its anytime schedule, although
+it took 51 s of CPU time alone. ``python3 dv/formal/run_formal.py
+olt_acq_replica`` passed the single task in 186 s of wall time on the same
+loaded machine. ``make formal`` as a whole was not run again.
 
 ``make mutants UNITS="dma platform" MUTANT_JOBS=2`` ran the six DMA and
 platform rows against the benches with the checkers, with the record of

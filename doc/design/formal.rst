@@ -87,11 +87,11 @@ Engines
        (``abc orpos; pdr``), so that ``pdr`` builds one invariant for all of
        them rather than cycling through the outputs with a time limit on
        each. A failure still names its assertion, because SymbiYosys
-       replays the trace on the whole model. The replica and APB window
-       tasks hold one assertion each and run ``pdr`` alone. The replica
-       ``keep`` task turns off the anytime schedule that SymbiYosys adds
-       (``abc pdr -l``), because that schedule restarts on wall-clock
-       limits and does more work the more the machine is loaded
+       replays the trace on the whole model. The APB window task holds one
+       assertion and runs ``pdr`` alone. The replica task also turns off
+       the anytime schedule that SymbiYosys adds (``abc orpos; pdr -l``),
+       because that schedule restarts on wall-clock limits and does more
+       work the more the machine is loaded
    * - ``smtbmc bitwuzla``
      - k-induction of depth 4 for the AXI address properties and of depth 6
        for the measurement record split, which carry 40-bit address
@@ -229,7 +229,7 @@ runs in the same call.
      - pdr
      - Unbounded, L 256 to 287
      - Pass
-     - 51 s CPU
+     - 82 s CPU
      - ``formal``
    * - ``rep_keeps_up_a``
      - Replica
@@ -238,7 +238,7 @@ runs in the same call.
      - pdr
      - Unbounded, L 256 to 287
      - Pass
-     - 24 s CPU
+     - 82 s CPU
      - ``formal``
    * - ``dq_first_once_a``, ``dq_second_once_a``
      - Dump queue
@@ -640,10 +640,9 @@ runs in the same call.
      - ``formal``
 
 The task times are those of the ``formal_proofs`` printout, except for the
-replica rows, which give CPU time because the machine was loaded (about
-20 on 8 cores). ``keep`` passed in 209 s of wall time there, and ``primed``
-reached its 600 s limit, so its row is from ``yosys-abc`` run alone on the
-task's model (413 s wall). The rows of
+replica rows, which give the CPU time of the task because the machine was
+loaded (186 s of wall time in ``python3 dv/formal/run_formal.py
+olt_acq_replica``). The rows of
 the AXI write manager and of the code SRAM data give the times of a full
 ``make formal`` with the present engines, on two workers at a load average
 of about 15 on 8 cores, which passed all 104 properties and the 10 checks

@@ -1,10 +1,9 @@
 # Acquisition replica FIFO proofs
 
-# Both tasks are unbounded proofs at code lengths of 256 to 287 chips (MaxCodeLen of the harness)
+# Unbounded proof of both properties at code lengths of 256 to 287 chips (MaxCodeLen of the harness)
 
 [tasks]
-keep
-primed
+prove
 
 [options]
 timeout 600
@@ -12,13 +11,11 @@ mode prove
 
 [engines]
 # The second -l turns off the anytime schedule that SymbiYosys adds to pdr. Its time limits are wall clock,
-# so on a loaded machine it restarts more often and the proof takes longer.
-keep: abc pdr -l
-primed: abc pdr
+# so on a loaded machine it restarts more often and the proof does more work.
+abc orpos; pdr -l
 
 [script]
-keep: read_slang -DSYNTHESIS --top olt_acq_replica_fv -I rtl/common rtl/olt_pkg.sv rtl/acq/olt_acq_pkg.sv rtl/acq/olt_acq_replica.sv dv/formal/olt_acq_replica_fv.sv
-primed: read_slang -DSYNTHESIS -DOLT_FV_PRIMED --top olt_acq_replica_fv -I rtl/common rtl/olt_pkg.sv rtl/acq/olt_acq_pkg.sv rtl/acq/olt_acq_replica.sv dv/formal/olt_acq_replica_fv.sv
+read_slang -DSYNTHESIS --top olt_acq_replica_fv -I rtl/common rtl/olt_pkg.sv rtl/acq/olt_acq_pkg.sv rtl/acq/olt_acq_replica.sv dv/formal/olt_acq_replica_fv.sv
 prep -top olt_acq_replica_fv
 
 [files]

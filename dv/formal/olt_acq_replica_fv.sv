@@ -134,15 +134,13 @@ module olt_acq_replica_fv
     end
   end
 
-`ifndef OLT_FV_PRIMED
   // Once full, the FIFO never runs dry, whatever the replay takes
   rep_keeps_up_a :
   assert property (@(posedge clk_i) !rst_ni || !running || !primed_q || valid);
-`else
+
   // The FIFO is full before the third word of a start is finished
   rep_primed_a :
   assert property (@(posedge clk_i) !rst_ni || !running || !u_dut.pop || pops_q != 2'd2
       || primed_q || fifo_full);
-`endif
 
 endmodule

@@ -75,9 +75,9 @@ def short_name(name):
 
 # Start the longest proofs first, in the order of their times in the last full run, so the two workers finish
 # together; every other task follows in file order
-LONG_TASKS = ["olt_acq_replica:primed", "olt_apb_code:prove", "olt_handoff:prove", "olt_dma_axi:response",
-              "olt_dma_axi:write", "olt_dump_queue:bmc", "olt_dump_queue:small", "olt_acq_replica:keep",
-              "olt_handoff:cover", "olt_codemem:data", "olt_dump_queue:cover"]
+LONG_TASKS = ["olt_acq_replica:prove", "olt_apb_code:prove", "olt_handoff:prove", "olt_dma_axi:response",
+              "olt_dma_axi:write", "olt_dump_queue:bmc", "olt_dump_queue:small", "olt_handoff:cover",
+              "olt_codemem:data", "olt_dump_queue:cover"]
 
 
 def task_names(sby_file):
