@@ -116,7 +116,10 @@ Features not built or not reachable
        lanes and shadow port, and its 12-cycle answer bound rests on an
        assumed shadow port wait of 9 cycles. The DMA record proofs see the
        engines' clock gate as a wire, so the gate itself is checked in
-       simulation only (``make formal``).
+       simulation only (``make formal``). The replica FIFO is proved for
+       code lengths of 256 to 287 chips only, in 82 s of CPU time, which
+       on a machine loaded to an eighth of a core each can still come near
+       the 600 s limit of a task.
 
 Tests not run, failing or weak
 ------------------------------
@@ -253,12 +256,23 @@ Tests not run, failing or weak
        in simulation (``pool_write_gap_a``, ``request_gap_a``). No proof
        covers ``olt_regs`` together with the hand-off.
    * - Time base restart at the top level
-     - ``acq_test`` (case ``dwell_restart``) restarts the time base between
-       two captures of a 3 ms x 4 dwell, but no top-level test does, and the
-       top-level reference model places later captures by sample count and
-       has no ``STATUS.RESTART``. A search that meets a restart makes no
-       hand-off even when the restart came before the capture that won,
-       which the specification states.
+     - ``acq_restart_search`` restarts the time base once before and once
+       after the capture of a one-capture search. No top-level test
+       restarts it between the captures of a multi-capture dwell. That gap
+       is counted in arrivals by the top-level model and checked there by
+       ``model_test`` (``acq_captures_across_restart``), and in the design
+       only by ``acq_test`` (case ``dwell_restart``). The specification does
+       not say whether the frame whose sample has passed the front end when
+       ``CTRL.ENABLE`` clears still reaches the capture path. The design
+       drops it, which the test takes as the rule.
+   * - Time base stop early in a frame
+     - ``top_time_stop_phase`` fails (known issue in the suite). Clearing
+       ``CTRL.ENABLE`` with the write completing in the cycle of a frame's
+       ``raw_valid`` or in the 6 cycles after it fires ``olt_time``'s
+       assertion ``dfe_in_window_a``, because the front end returns that
+       sample after the time base has stopped. The specification puts no
+       rule on when ``CTRL.ENABLE`` may be cleared. Writes that complete 7
+       to 11 cycles after ``raw_valid`` pass.
    * - Notch filter clock
      - While a disabled section's filter clock is stopped, its registers
        other than the step sequence and ``k`` keep stale values, and that
