@@ -3,6 +3,10 @@
 // Package constants are shared with software and the testbench, not all are used in RTL
 lint_off -rule UNUSEDPARAM -file "*olt_pkg.sv"
 
+// The lane pipeline alone uses these track constants, so a build of the shared logic leaves them unused
+lint_off -rule UNUSEDPARAM -file "*rtl/track/olt_track_pkg.sv" -match "*'RewindChips'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/track/olt_track_pkg.sv" -match "*'TapIntWidth'*"
+
 // Assertions sample the reset in disable iff, which is not a second flop reset
 lint_off -rule SYNCASYNCNET
 

@@ -23,4 +23,5 @@ rtl/track/olt_handoff.sv
 rtl/track/olt_merge_monitor.sv
 rtl/track/olt_ctx_csr.sv
 rtl/track/olt_ctx_flags.sv
+rtl/track/olt_ctx_shared.sv
 rtl/track/olt_ctx.sv

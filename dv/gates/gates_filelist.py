@@ -39,7 +39,7 @@ def design_files():
 
 
 def write_probe(netlist, path):
-    """Assignment of the merge probe from the bits that the netlist of olt_ctx keeps."""
+    """Assignment of the merge probe from the bits that the netlist of olt_ctx_shared keeps."""
     bits = set()
     module = ""
     with open(netlist) as handle:
@@ -48,7 +48,7 @@ def write_probe(netlist, path):
             if found:
                 module = found.group(1)
                 continue
-            if not module.startswith("\\olt_ctx$"):
+            if not module.startswith("\\olt_ctx_shared$"):
                 continue
             found = re.match(r"\s*(?:wire|reg)\s+\\merge_probe\[(\d+)\]\s*;", line)
             if found:
@@ -56,9 +56,9 @@ def write_probe(netlist, path):
     missing = sorted(set(range(PROBE_BITS)) - bits)
     if missing:
         raise SystemExit(f"gates_filelist: {netlist} lacks merge_probe bits {missing[:8]}")
-    terms = [f"u_dut.u_ctx.\\merge_probe[{bit}] " for bit in reversed(range(PROBE_BITS))]
+    terms = [f"u_dut.u_ctx.u_shared.\\merge_probe[{bit}] " for bit in reversed(range(PROBE_BITS))]
     with open(path, "w") as handle:
-        handle.write("// Merge probe bits kept in the netlist of olt_ctx, written by dv/gates/gates_filelist.py\n")
+        handle.write("// Merge probe bits kept in the netlist of olt_ctx_shared, written by dv/gates/gates_filelist.py\n")
         handle.write("assign merge_probe = {\n  " + ",\n  ".join(terms) + "\n};\n")
     print(f"gates_filelist: {PROBE_BITS} merge probe bits found", file=sys.stderr)
 

@@ -154,7 +154,7 @@ module tb_top
 `ifdef OLT_GATES_TOP
   `include "olt_gates_probe.svh"
 `else
-  assign merge_probe     = u_dut.u_ctx.merge_probe;
+  assign merge_probe     = u_dut.u_ctx.u_shared.merge_probe;
 `endif
   assign merge_valid_o   = merge_probe.valid;
   assign merge_channel_o = merge_probe.channel;

@@ -58,87 +58,13 @@ module olt_ctx
 
   `include "olt_assert.svh"
 
-  localparam int unsigned KillCycles = NumSlots;
-  // One shadow bank for a single lane, two otherwise
-  localparam int unsigned NumBanks = (Lanes > 1) ? 2 : 1;
-
-  if ((Lanes == 0) || (Lanes > NumLanes) || ((Lanes & (Lanes - 1)) != 0)) begin : g_lanes_check
-    $error("olt_ctx: Lanes must be a power of two of at most %0d", NumLanes);
-  end
-  localparam int unsigned UpdateSpacing = 8;
-
-  typedef logic [Lanes-1:0][NumSlots-1:0] channel_vec_t;
-
-  // Tracking soft reset
-  logic [$clog2(KillCycles+1)-1:0] kill_count_q;
-  logic kill;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kill_count_q <= '0;
-    end else if (srst_req_i) begin
-      kill_count_q <= ($clog2(KillCycles + 1))'(KillCycles);
-    end else if (kill_count_q != '0) begin
-      kill_count_q <= kill_count_q - 1'b1;
-    end
-  end
-
-  assign kill = srst_req_i || kill_count_q != '0;
-  assign srst_busy_o = kill_count_q != '0;
-
-  // Frame seen by each pipeline stage
-  olt_frame_tag_t [NumStages-1:0] frame_line;
-  olt_frame_tag_t [NumStages-1:1] frame_line_q;
-  logic [32:0] fill_low_q;
-  logic [32:0] start_low_q;
-
-  always_comb begin
-    frame_line = '0;
-    frame_line[0].valid = frame_i.valid;
-    frame_line[0].epoch = frame_i.epoch;
-    frame_line[0].count = frame_i.count;
-    for (int unsigned k = 1; k < NumStages; k++) begin
-      frame_line[k] = frame_line_q[k];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_line_q <= '0;
-      fill_low_q   <= '0;
-      start_low_q  <= '0;
-    end else begin
-      frame_line_q[1] <= frame_line[0];
-      fill_low_q <= {1'b0, frame_i.count[31:0]} + 33'(PrerollOps);
-      start_low_q <= {1'b0, frame_i.count[31:0]} + 33'(StartLeadMin);
-      frame_line_q[2] <= frame_line_q[1];
-      frame_line_q[2].count_fill <= {
-        frame_line_q[1].count[CountWidth-1:32] + 32'(fill_low_q[32]), fill_low_q[31:0]
-      };
-      frame_line_q[2].count_start <= {
-        frame_line_q[1].count[CountWidth-1:32] + 32'(start_low_q[32]), start_low_q[31:0]
-      };
-      for (int unsigned k = 3; k < NumStages; k++) begin
-        frame_line_q[k] <= frame_line_q[k-1];
-      end
-    end
-  end
-
-  // Channel flags
-  channel_vec_t go_pend;
-  channel_vec_t stop_pend;
-  channel_vec_t arm_set;
-  channel_vec_t arm_ready;
-  channel_vec_t pool;
-  channel_vec_t late;
-  channel_vec_t go_visible;
-  channel_vec_t stopping;
-  channel_vec_t starting;
-  channel_vec_t active;
-  olt_ch_state_e [Lanes-1:0][NumSlots-1:0] state;
-  olt_ch_state_e [Lanes-1:0][NumSlots-1:0] state_visible;
-
   // Lane links
+  logic kill;
+  olt_frame_tag_t [NumStages-1:0] frame_line;
+  logic meas_en;
+  logic [Lanes-1:0] go;
+  logic [Lanes-1:0] stop;
+  logic [Lanes-1:0] arm;
   logic [Lanes-1:0] take_go;
   logic [Lanes-1:0] take_stop;
   logic [Lanes-1:0] commit_done;
@@ -146,14 +72,10 @@ module olt_ctx
   logic [Lanes-1:0] start_done;
   logic [Lanes-1:0] start_late;
   logic [Lanes-1:0] start_short;
-  logic [Lanes-1:0] start_refused;
   olt_min_int_t [Lanes-1:0] start_min_int;
-  channel_vec_t refused;
-  channel_vec_t loaded;
-  channel_vec_t arm_early;
-  olt_min_int_t [Lanes-1:0][NumSlots-1:0] run_min_int;
-  olt_int_len_t [Lanes-1:0][NumSlots-1:0] arm_int_len;
   logic [Lanes-1:0][SlotWidth-1:0] start_slot;
+  olt_ch_state_e [Lanes-1:0][NumSlots-1:0] state;
+  logic [Lanes-1:0][NumSlots-1:0] starting;
   olt_stage_t [Lanes-1:0] stage;
   logic [Lanes-1:0] stage_take;
   logic [Lanes-1:0] armed_we;
@@ -162,6 +84,11 @@ module olt_ctx
   logic [Lanes-1:0] count_we;
   logic [Lanes-1:0][SlotWidth-1:0] count_slot;
   logic [Lanes-1:0][CountWidth-1:0] count_value;
+  logic [Lanes-1:0][NumSlots-1:0] arm_early;
+  olt_int_len_t [Lanes-1:0][NumSlots-1:0] arm_int_len;
+  logic [Lanes-1:0] update_we;
+  logic [SlotWidth-1:0] update_slot;
+  olt_pending_t update;
   logic [Lanes-1:0] dump_valid;
   logic [Lanes-1:0][SlotWidth-1:0] dump_slot;
   olt_dump_t [Lanes-1:0] dump;
@@ -176,25 +103,6 @@ module olt_ctx
   logic [Lanes-1:0] merge_valid;
   logic [Lanes-1:0] latency_valid;
   logic [Lanes-1:0][LatencyWidth-1:0] latency;
-  logic meas_en;
-
-  // Loop updates into the lanes' pending buffers
-  logic [LaneWidth-1:0] update_lane;
-  logic [SlotWidth-1:0] update_slot;
-  olt_pending_t update;
-
-  assign update_lane = channel_lane(update_i.channel);
-  assign update_slot = channel_slot(update_i.channel);
-  assign update = '{
-          carr_rate: update_i.carr_rate,
-          carr_apply: update_i.carr_apply,
-          code_rate: update_i.code_rate,
-          code_apply: update_i.code_apply,
-          carr_gen: update_i.carr_gen,
-          code_gen: update_i.code_gen,
-          lock: update_i.lock,
-          cn0: update_i.cn0
-      };
 
   // Lanes
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
@@ -209,9 +117,9 @@ module olt_ctx
         .samples_i      (frame_i.band),
         .frame_line_i   (frame_line),
         .meas_en_i      (meas_en),
-        .go_i           (go_pend[l][slot_i]),
-        .stop_i         (stop_pend[l][slot_i]),
-        .arm_i          (arm_ready[l][slot_i]),
+        .go_i           (go[l]),
+        .stop_i         (stop[l]),
+        .arm_i          (arm[l]),
         .take_go_o      (take_go[l]),
         .take_stop_o    (take_stop[l]),
         .commit_done_o  (commit_done[l]),
@@ -233,7 +141,7 @@ module olt_ctx
         .count_o        (count_value[l]),
         .arm_early_i    (arm_early[l]),
         .arm_int_len_i  (arm_int_len[l]),
-        .update_we_i    (update_valid_i && update_lane == LaneWidth'(l) && !kill),
+        .update_we_i    (update_we[l]),
         .update_slot_i  (update_slot),
         .update_i       (update),
         .dump_valid_o   (dump_valid[l]),
@@ -251,354 +159,82 @@ module olt_ctx
         .code_ready_i   (code_ready_i[l]),
         .code_rsp_i     (code_rsp_i[l])
     );
-
-    for (genvar s = 0; s < NumSlots; s++) begin : g_active
-      assign active[l][s] = state[l][s] != ChIdle;
-      assign state_visible[l][s] = stopping[l][s] ? ChIdle : state[l][s];
-    end
   end
 
-  // Shadow descriptors
-  logic handoff_req;
-  logic handoff_grant;
-  logic handoff_we;
-  logic [LaneWidth-1:0] handoff_lane_q;
-  logic [SlotWidth-1:0] handoff_slot_q;
-  olt_desc_words_t handoff_words;
-  logic csr_shadow_read;
-  logic csr_shadow_write;
-  logic csr_shadow_fetch;
-  logic csr_grant;
-  logic csr_row_done;
-  olt_desc_words_t csr_row;
-  logic [LaneWidth-1:0] csr_lane;
-  logic [SlotWidth-1:0] csr_slot;
-  logic [DescWordWidth-1:0] csr_word;
-  logic shadow_ready;
-  logic [NumBanks-1:0] fetch_req;
-  logic [NumBanks-1:0][LaneWidth-1:0] fetch_lane;
-  logic [NumBanks-1:0][SlotWidth-1:0] fetch_slot;
-  logic [NumBanks-1:0] fetch_grant;
-  logic [NumBanks-1:0] fetch_done;
-  olt_desc_words_t [NumBanks-1:0] fetch_row;
-
-  olt_shadow #(
-      .Lanes   (Lanes),
-      .NumBanks(NumBanks)
-  ) u_shadow (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .kill_i         (kill),
-      .ready_o        (shadow_ready),
-      .count_we_i     (count_we),
-      .count_slot_i   (count_slot),
-      .count_i        (count_value),
-      .handoff_req_i  (handoff_req),
-      .handoff_lane_i (handoff_lane_q),
-      .handoff_slot_i (handoff_slot_q),
-      .handoff_row_i  (handoff_words),
-      .handoff_grant_o(handoff_grant),
-      .csr_read_i     (csr_shadow_read),
-      .csr_write_i    (csr_shadow_write),
-      .csr_fetch_i    (csr_shadow_fetch),
-      .csr_lane_i     (csr_lane),
-      .csr_slot_i     (csr_slot),
-      .csr_word_i     (csr_word),
-      .csr_wdata_i    (csr_req_i.wdata),
-      .csr_grant_o    (csr_grant),
-      .csr_done_o     (csr_row_done),
-      .csr_row_o      (csr_row),
-      .fetch_req_i    (fetch_req),
-      .fetch_lane_i   (fetch_lane),
-      .fetch_slot_i   (fetch_slot),
-      .fetch_grant_o  (fetch_grant),
-      .fetch_done_o   (fetch_done),
-      .fetch_row_o    (fetch_row)
-  );
-
-  // Start and ARM fetches, where a refused start is late, short or both
-  logic arm_fetch_done;
-  logic [Lanes-1:0][CfgSelectWidth-1:0] dump_select;
-
-  assign start_refused = start_late | start_short;
-
-  for (genvar l = 0; l < Lanes; l++) begin : g_dump_select
-    assign dump_select[l] = dump[l].cfg_select;
-  end
-
-  olt_fetch #(
-      .Lanes   (Lanes),
-      .NumBanks(NumBanks)
-  ) u_fetch (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .kill_i            (kill),
-      .slot_i            (slot_i),
-      .take_go_i         (take_go),
-      .take_stop_i       (take_stop),
-      .stage_take_i      (stage_take),
-      .starting_i        (starting),
-      .start_done_i      (start_done),
-      .start_late_i      (start_refused),
-      .start_slot_i      (start_slot),
-      .commit_done_i     (commit_done),
-      .commit_slot_i     (commit_slot),
-      .dump_valid_i      (dump_valid),
-      .dump_slot_i       (dump_slot[0]),
-      .dump_select_i     (dump_select),
-      .handover_i        (dump_valid_o && dump_ready_i),
-      .handover_channel_i(dump_o.channel),
-      .fetch_req_o       (fetch_req),
-      .fetch_lane_o      (fetch_lane),
-      .fetch_slot_o      (fetch_slot),
-      .fetch_grant_i     (fetch_grant),
-      .fetch_done_i      (fetch_done),
-      .fetch_row_i       (fetch_row),
-      .arm_done_i        (arm_fetch_done),
-      .arm_lane_i        (csr_lane),
-      .arm_slot_i        (csr_slot),
-      .arm_row_i         (csr_row),
-      .stage_o           (stage),
-      .armed_we_o        (armed_we),
-      .armed_slot_o      (armed_slot),
-      .armed_o           (armed),
-      .cfg_write_o       (cfg_write_o)
-  );
-
-  // Dump queue
-  logic dump_overflow;
-
-  olt_dump_queue #(
+  // Shared logic of all lanes
+  olt_ctx_shared #(
       .Lanes(Lanes)
-  ) u_dump_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lane_valid_i(dump_valid),
-      .lane_slot_i (dump_slot[0]),
-      .lane_dump_i (dump),
-      .dump_valid_o(dump_valid_o),
-      .dump_ready_i(dump_ready_i),
-      .dump_o      (dump_o),
-      .overflow_o  (dump_overflow)
+  ) u_shared (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .srst_req_i          (srst_req_i),
+      .srst_busy_o         (srst_busy_o),
+      .frame_i             (frame_i),
+      .slot_i              (slot_i),
+      .csr_req_i           (csr_req_i),
+      .csr_rsp_o           (csr_rsp_o),
+      .dump_valid_o        (dump_valid_o),
+      .dump_ready_i        (dump_ready_i),
+      .dump_o              (dump_o),
+      .update_valid_i      (update_valid_i),
+      .update_i            (update_i),
+      .cfg_write_o         (cfg_write_o),
+      .commit_taken_i      (commit_taken_i),
+      .meas_valid_o        (meas_valid_o),
+      .meas_hdr_o          (meas_hdr_o),
+      .meas_rd_en_i        (meas_rd_en_i),
+      .meas_rd_idx_i       (meas_rd_idx_i),
+      .meas_rd_data_o      (meas_rd_data_o),
+      .meas_release_i      (meas_release_i),
+      .handoff_req_i       (handoff_req_i),
+      .handoff_rsp_o       (handoff_rsp_o),
+      .late_start_o        (late_start_o),
+      .refused_o           (refused_o),
+      .epoch_drop_o        (epoch_drop_o),
+      .kill_o              (kill),
+      .frame_line_o        (frame_line),
+      .meas_en_o           (meas_en),
+      .lane_go_o           (go),
+      .lane_stop_o         (stop),
+      .lane_arm_o          (arm),
+      .lane_stage_o        (stage),
+      .lane_armed_we_o     (armed_we),
+      .lane_armed_slot_o   (armed_slot),
+      .lane_armed_o        (armed),
+      .lane_arm_early_o    (arm_early),
+      .lane_arm_int_len_o  (arm_int_len),
+      .lane_update_we_o    (update_we),
+      .lane_update_slot_o  (update_slot),
+      .lane_update_o       (update),
+      .lane_take_go_i      (take_go),
+      .lane_take_stop_i    (take_stop),
+      .lane_commit_done_i  (commit_done),
+      .lane_commit_slot_i  (commit_slot),
+      .lane_start_done_i   (start_done),
+      .lane_start_late_i   (start_late),
+      .lane_start_short_i  (start_short),
+      .lane_start_min_int_i(start_min_int),
+      .lane_start_slot_i   (start_slot),
+      .lane_state_i        (state),
+      .lane_starting_i     (starting),
+      .lane_stage_take_i   (stage_take),
+      .lane_count_we_i     (count_we),
+      .lane_count_slot_i   (count_slot),
+      .lane_count_i        (count_value),
+      .lane_dump_valid_i   (dump_valid),
+      .lane_dump_slot_i    (dump_slot[0]),
+      .lane_dump_i         (dump),
+      .lane_meas_we_i      (meas_we),
+      .lane_meas_slot_i    (meas_slot[0]),
+      .lane_meas_count_i   (meas_count[0]),
+      .lane_meas_entry_i   (meas_entry),
+      .lane_merge_valid_i  (merge_valid),
+      .lane_merge_slot_i   (merge_slot[0]),
+      .lane_latency_valid_i(latency_valid),
+      .lane_latency_i      (latency)
   );
 
-  // Measurement latch
-  logic epoch_start;
-  logic meas_take;
-  logic meas_take_q;
-
-  assign epoch_start = frame_i.valid && frame_i.epoch && slot_i == '0 && !kill;
-
-  olt_meas_latch #(
-      .Lanes(Lanes)
-  ) u_meas_latch (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (kill),
-      .epoch_i       (epoch_start),
-      .epoch_count_i (frame_i.count),
-      .take_o        (meas_take),
-      .drop_o        (epoch_drop_o),
-      .lane_we_i     (meas_we),
-      .lane_slot_i   (meas_slot[0]),
-      .lane_count_i  (meas_count[0]),
-      .lane_entry_i  (meas_entry),
-      .meas_valid_o  (meas_valid_o),
-      .meas_hdr_o    (meas_hdr_o),
-      .meas_rd_en_i  (meas_rd_en_i),
-      .meas_rd_idx_i (meas_rd_idx_i),
-      .meas_rd_data_o(meas_rd_data_o),
-      .meas_release_i(meas_release_i)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meas_take_q <= 1'b0;
-    end else if (kill) begin
-      meas_take_q <= 1'b0;
-    end else if (frame_i.valid && slot_i == '0) begin
-      meas_take_q <= meas_take;
-    end
-  end
-
-  assign meas_en = frame_i.valid && frame_i.epoch && (slot_i == '0 ? meas_take : meas_take_q);
-
-  // Register access
-  logic [ChannelWidth-1:0] handoff_channel_q;
-  logic handoff_own;
-  logic events_busy;
-  logic [LatencyWidth-1:0] latency_max;
-  logic latency_read;
-  channel_vec_t pool_write;
-  logic pool_write_en;
-  channel_vec_t late_clear;
-  channel_vec_t refused_clear;
-  logic arm_early_valid;
-  olt_int_len_t arm_early_int_len;
-  logic event_valid;
-  logic [ChannelWidth-1:0] event_channel;
-  logic event_go;
-  logic event_arm;
-
-  olt_ctx_csr #(
-      .Lanes(Lanes)
-  ) u_csr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .csr_req_i        (csr_req_i),
-      .csr_rsp_o        (csr_rsp_o),
-      .go_i             (go_visible),
-      .arm_i            (arm_set),
-      .pool_i           (pool),
-      .late_i           (late),
-      .refused_i        (refused),
-      .state_i          (state_visible),
-      .events_busy_i    (events_busy),
-      .handoff_own_i    (handoff_own),
-      .handoff_channel_i(handoff_channel_q),
-      .pool_write_o     (pool_write),
-      .pool_write_en_o  (pool_write_en),
-      .late_clear_o     (late_clear),
-      .refused_clear_o  (refused_clear),
-      .event_valid_o    (event_valid),
-      .event_channel_o  (event_channel),
-      .event_go_o       (event_go),
-      .event_arm_o      (event_arm),
-      .loaded_i         (loaded),
-      .run_min_int_i    (run_min_int),
-      .load_done_i      (start_done),
-      .load_slot_i      (start_slot),
-      .load_refused_i   (start_refused),
-      .load_min_int_i   (start_min_int),
-      .arm_early_o      (arm_early_valid),
-      .early_int_len_o  (arm_early_int_len),
-      .latency_max_i    (latency_max),
-      .latency_read_o   (latency_read),
-      .shadow_ready_i   (shadow_ready),
-      .shadow_read_o    (csr_shadow_read),
-      .shadow_write_o   (csr_shadow_write),
-      .shadow_fetch_o   (csr_shadow_fetch),
-      .lane_o           (csr_lane),
-      .slot_o           (csr_slot),
-      .word_o           (csr_word),
-      .grant_i          (csr_grant),
-      .row_done_i       (csr_row_done),
-      .row_i            (csr_row),
-      .arm_fetch_done_o (arm_fetch_done)
-  );
-
-  // Hand-off
-
-  olt_handoff #(
-      .Lanes(Lanes)
-  ) u_handoff (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .kill_i       (kill),
-      .handoff_req_i(handoff_req_i),
-      .handoff_rsp_o(handoff_rsp_o),
-      .free_i       (pool & ~go_pend & ~starting & ~active),
-      .req_o        (handoff_req),
-      .grant_i      (handoff_grant),
-      .we_o         (handoff_we),
-      .own_o        (handoff_own),
-      .channel_o    (handoff_channel_q),
-      .lane_o       (handoff_lane_q),
-      .slot_o       (handoff_slot_q),
-      .words_o      (handoff_words)
-  );
-
-  // Channel flags and control events
-  olt_ctx_flags #(
-      .Lanes(Lanes)
-  ) u_flags (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .kill_i             (kill),
-      .slot_i             (slot_i),
-      .take_go_i          (take_go),
-      .take_stop_i        (take_stop),
-      .commit_done_i      (commit_done),
-      .commit_slot_i      (commit_slot),
-      .start_done_i       (start_done),
-      .start_late_i       (start_late),
-      .start_short_i      (start_short),
-      .start_min_int_i    (start_min_int),
-      .start_slot_i       (start_slot),
-      .starting_i         (starting),
-      .active_i           (active),
-      .event_valid_i      (event_valid),
-      .event_channel_i    (event_channel),
-      .event_go_i         (event_go),
-      .event_arm_i        (event_arm),
-      .pool_write_i       (pool_write),
-      .pool_write_en_i    (pool_write_en),
-      .late_clear_i       (late_clear),
-      .refused_clear_i    (refused_clear),
-      .arm_early_i        (arm_early_valid),
-      .arm_early_int_len_i(arm_early_int_len),
-      .handoff_we_i       (handoff_we),
-      .handoff_channel_i  (handoff_channel_q),
-      .commit_taken_i     (commit_taken_i),
-      .go_pend_o          (go_pend),
-      .stop_pend_o        (stop_pend),
-      .arm_o              (arm_set),
-      .arm_ready_o        (arm_ready),
-      .pool_o             (pool),
-      .late_o             (late),
-      .refused_o          (refused),
-      .loaded_o           (loaded),
-      .run_min_int_o      (run_min_int),
-      .arm_early_o        (arm_early),
-      .arm_int_len_o      (arm_int_len),
-      .go_o               (go_visible),
-      .stopping_o         (stopping),
-      .events_busy_o      (events_busy),
-      .late_start_o       (late_start_o),
-      .refused_irq_o      (refused_o)
-  );
-
-  // Latency maximum and merge probe
-  // Keep the probe in the netlists of the gate-level runs, where only the testbench reads it
-`ifdef OLT_KEEP_PROBES
-  (* keep *)
-`endif
-  olt_merge_probe_t merge_probe  /* verilator public_flat_rd */;
-
-  olt_merge_monitor #(
-      .Lanes(Lanes)
-  ) u_merge_monitor (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .kill_i         (kill),
-      .latency_valid_i(latency_valid),
-      .latency_i      (latency),
-      .latency_read_i (latency_read),
-      .latency_max_o  (latency_max),
-      .merge_valid_i  (merge_valid),
-      .merge_slot_i   (merge_slot[0]),
-      .merge_count_i  (frame_line[2].count),
-      .merge_probe_o  (merge_probe)
-  );
-
-  // Loop updates at least UpdateSpacing cycles apart, which the two-entry pending buffers
-  // of the lanes rely on
-  logic [UpdateSpacing-2:0] update_recent_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      update_recent_q <= '0;
-    end else begin
-      update_recent_q <= {update_recent_q[UpdateSpacing-3:0], update_valid_i};
-    end
-  end
-
-  `OLT_ASSERT_NEVER(update_spacing_a, update_valid_i && update_recent_q != '0, clk_i, rst_ni)
-  `OLT_ASSERT_NEVER(two_config_writes_a, arm_fetch_done && fetch_done != '0, clk_i, rst_ni)
-  `OLT_ASSERT_NEVER(dump_overflow_a, dump_overflow, clk_i, rst_ni)
-  `OLT_ASSERT_NEVER(load_after_kill_a, kill_count_q != '0 && start_done != '0, clk_i, rst_ni)
   `OLT_ASSERT(lanes_lockstep_a, dump_valid == '0 || dump_slot[0] == dump_slot[Lanes-1], clk_i,
               rst_ni)
-  `OLT_ASSERT_KNOWN(dump_valid_known_a, dump_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -729,7 +729,7 @@ module tb_track;
       end
       void'(update_queue.pop_front());
     end
-    if (u_ctx.merge_probe.valid) probe_seen++;
+    if (u_ctx.u_shared.merge_probe.valid) probe_seen++;
   end
 
   // Measurement latch: the bench decides take or drop as the specification says
@@ -827,16 +827,16 @@ module tb_track;
 
   // Merge probe against the model's merges
   always @(posedge clk) begin
-    if (rst_n && u_ctx.merge_probe.valid) begin
+    if (rst_n && u_ctx.u_shared.merge_probe.valid) begin
       int found;
       found = -1;
       foreach (probe_expected[i]) begin
-        if (found < 0 && probe_expected[i].channel == u_ctx.merge_probe.channel) found = i;
+        if (found < 0 && probe_expected[i].channel == u_ctx.u_shared.merge_probe.channel) found = i;
       end
       checks++;
-      if (found < 0 || probe_expected[found].count != u_ctx.merge_probe.count) begin
+      if (found < 0 || probe_expected[found].count != u_ctx.u_shared.merge_probe.count) begin
         $display("ERROR: merge probe channel %0d count %0d not expected",
-                 u_ctx.merge_probe.channel, u_ctx.merge_probe.count);
+                 u_ctx.u_shared.merge_probe.channel, u_ctx.u_shared.merge_probe.count);
         errors++;
       end else begin
         probe_expected.delete(found);
