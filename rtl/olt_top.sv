@@ -78,15 +78,8 @@ module olt_top
 
   `include "olt_assert.svh"
 
-
-  // Reset release
-  logic rst_n;
-
-  olt_rst_sync u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
-  );
+  // Reset released by the time base
+  logic                                 rst_n;
 
   // Register access
   olt_csr_req_t                         time_csr_req;
@@ -180,10 +173,11 @@ module olt_top
       .irq_o         (irq_o)
   );
 
-  // Time base
+  // Time base and reset release
   olt_time u_time (
       .clk_i        (clk_i),
-      .rst_ni       (rst_n),
+      .rst_ni       (rst_ni),
+      .rst_no       (rst_n),
       .enable_i     (time_enable),
       .band_valid_i ({band1_valid_i, band0_valid_i}),
       .band_sample_i({{band1_q_i, band1_i_i}, {band0_q_i, band0_i_i}}),
@@ -335,7 +329,24 @@ module olt_top
       .m_axi_bid_i    (m_axi_bid_i),
       .m_axi_bresp_i  (m_axi_bresp_i),
       .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bready_o (m_axi_bready_o)
+      .m_axi_bready_o (m_axi_bready_o),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arsize_o (m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_arlock_o (m_axi_arlock_o),
+      .m_axi_arcache_o(m_axi_arcache_o),
+      .m_axi_arprot_o (m_axi_arprot_o),
+      .m_axi_arqos_o  (m_axi_arqos_o),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_rid_i    (m_axi_rid_i),
+      .m_axi_rdata_i  (m_axi_rdata_i),
+      .m_axi_rresp_i  (m_axi_rresp_i),
+      .m_axi_rlast_i  (m_axi_rlast_i),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (m_axi_rready_o)
   );
 
   // Acquisition engine
@@ -358,23 +369,5 @@ module olt_top
       .done_o        (irq_event[IrqAcqDone]),
       .handoff_fail_o(irq_event[IrqHandoffFail])
   );
-
-  // Read channels held idle
-  assign m_axi_arid_o = '0;
-  assign m_axi_araddr_o = '0;
-  assign m_axi_arlen_o = '0;
-  assign m_axi_arsize_o = '0;
-  assign m_axi_arburst_o = '0;
-  assign m_axi_arlock_o = 1'b0;
-  assign m_axi_arcache_o = '0;
-  assign m_axi_arprot_o = '0;
-  assign m_axi_arqos_o = '0;
-  assign m_axi_arvalid_o = 1'b0;
-  assign m_axi_rready_o = 1'b0;
-
-  // Read responses never come, since no read is issued
-  logic unused_read;
-  assign unused_read = ^{m_axi_arready_i, m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i,
-                         m_axi_rlast_i, m_axi_rvalid_i};
 
 endmodule

@@ -85,7 +85,24 @@ module olt_dma_fv
       .m_axi_bid_i    ('0),
       .m_axi_bresp_i  (m_axi_bresp_i),
       .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bready_o (bready)
+      .m_axi_bready_o (bready),
+      .m_axi_arid_o   (),
+      .m_axi_araddr_o (),
+      .m_axi_arlen_o  (),
+      .m_axi_arsize_o (),
+      .m_axi_arburst_o(),
+      .m_axi_arlock_o (),
+      .m_axi_arcache_o(),
+      .m_axi_arprot_o (),
+      .m_axi_arqos_o  (),
+      .m_axi_arvalid_o(),
+      .m_axi_arready_i(1'b0),
+      .m_axi_rid_i    ('0),
+      .m_axi_rdata_i  ('0),
+      .m_axi_rresp_i  ('0),
+      .m_axi_rlast_i  (1'b0),
+      .m_axi_rvalid_i (1'b0),
+      .m_axi_rready_o ()
   );
 
   // Hold reset in the first cycle only

@@ -44,7 +44,26 @@ module olt_dma
     input  logic            [    AxiIdWidth-1:0] m_axi_bid_i,
     input  logic            [               1:0] m_axi_bresp_i,
     input  logic                                 m_axi_bvalid_i,
-    output logic                                 m_axi_bready_o
+    output logic                                 m_axi_bready_o,
+
+    // AXI4 read channels, held idle
+    output logic [  AxiIdWidth-1:0] m_axi_arid_o,
+    output logic [AxiAddrWidth-1:0] m_axi_araddr_o,
+    output logic [             7:0] m_axi_arlen_o,
+    output logic [             2:0] m_axi_arsize_o,
+    output logic [             1:0] m_axi_arburst_o,
+    output logic                    m_axi_arlock_o,
+    output logic [             3:0] m_axi_arcache_o,
+    output logic [             2:0] m_axi_arprot_o,
+    output logic [             3:0] m_axi_arqos_o,
+    output logic                    m_axi_arvalid_o,
+    input  logic                    m_axi_arready_i,
+    input  logic [  AxiIdWidth-1:0] m_axi_rid_i,
+    input  logic [AxiDataWidth-1:0] m_axi_rdata_i,
+    input  logic [             1:0] m_axi_rresp_i,
+    input  logic                    m_axi_rlast_i,
+    input  logic                    m_axi_rvalid_i,
+    output logic                    m_axi_rready_o
 );
 
   `include "olt_assert.svh"
@@ -246,6 +265,24 @@ module olt_dma
   assign meas_irq_o   = irq[RingMeas];
   assign dump_error_o = error[RingDump];
   assign meas_error_o = error[RingMeas];
+
+  // Read channels held idle
+  assign m_axi_arid_o = '0;
+  assign m_axi_araddr_o = '0;
+  assign m_axi_arlen_o = '0;
+  assign m_axi_arsize_o = '0;
+  assign m_axi_arburst_o = '0;
+  assign m_axi_arlock_o = 1'b0;
+  assign m_axi_arcache_o = '0;
+  assign m_axi_arprot_o = '0;
+  assign m_axi_arqos_o = '0;
+  assign m_axi_arvalid_o = 1'b0;
+  assign m_axi_rready_o = 1'b0;
+
+  // Read responses never come, since no read is issued
+  logic unused_read;
+  assign unused_read = ^{m_axi_arready_i, m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i,
+                         m_axi_rlast_i, m_axi_rvalid_i};
 
 `ifndef SYNTHESIS
   // Nothing of the engines may move while their clock is stopped

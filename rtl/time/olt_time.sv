@@ -4,12 +4,10 @@ module olt_time
   import olt_pkg::*;
   import olt_time_pkg::*;
 (
-    input logic clk_i,
-    // Assertions use the asynchronous reset in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
-    input logic enable_i,
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no,
+    input  logic enable_i,
 
     // Sample streams
     input logic            [NumBands-1:0] band_valid_i,
@@ -42,6 +40,20 @@ module olt_time
   localparam int unsigned QuarterWidth = CountWidth / NumQuarters;
   localparam int unsigned QuarterIndexWidth = $clog2(NumQuarters);
 
+  // Reset release of the block
+  // Assertions use the synchronized reset in their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  olt_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  assign rst_no = rst_n;
+
   // Frame lock to band 0
   logic locked_q;
   logic running;
@@ -63,8 +75,8 @@ module olt_time
   assign count_step = {1'b0, count_q[quarter*QuarterWidth+:QuarterWidth]} +
       (QuarterWidth + 1)'(slot_q == '0 ? 1'b1 : count_carry_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       locked_q <= 1'b0;
       slot_q <= '0;
       count_q <= '0;
@@ -113,8 +125,8 @@ module olt_time
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       seen_q <= '0;
       hold_q <= '0;
     end else begin
@@ -135,8 +147,8 @@ module olt_time
   logic [NumBands-1:0][SlipWidth-1:0] slip_count_q;
   logic slip_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       slip_count_q <= '0;
       slip_q <= 1'b0;
     end else begin
@@ -171,7 +183,7 @@ module olt_time
       .Lead       (SeqLead)
   ) u_epoch (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .running_i(running),
       .enable_i (epoch_enable_q),
       .arm_i    (epoch_arm),
@@ -190,8 +202,8 @@ module olt_time
   logic [CountWidth-1:0] raw_count_q;
   olt_raw_sample_t [NumBands-1:0] raw_sample_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       window_epoch_q <= 1'b0;
       raw_valid_q <= 1'b0;
       raw_full_q <= 1'b0;
@@ -225,8 +237,8 @@ module olt_time
   olt_sample_t [NumBands-1:0] dfe_hold_q;
   olt_frame_t frame_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       dfe_got_q <= '0;
       dfe_hold_q <= '0;
       frame_q <= '0;
@@ -270,7 +282,7 @@ module olt_time
       .Lead       (SeqLead)
   ) u_pps (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .time_enable_i(enable_i),
       .running_i    (running),
       .enable_i     (pps_enable_q),
@@ -293,7 +305,7 @@ module olt_time
 
   olt_time_mark u_time_mark (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .time_mark_i(time_mark_i),
       .running_i  (running),
       .slot_i     (slot_q),
@@ -397,8 +409,8 @@ module olt_time
   assign pps_arm = csr_write && csr_offset == PpsCtrlOffset[7:2] && wdata[0] && !pps_enable_q;
   assign tm_release = csr_read && csr_offset == TmCountHiOffset[7:2];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       csr_ready_q <= 1'b0;
       count_hi_q <= '0;
       epoch_start_q <= '0;
@@ -440,14 +452,14 @@ module olt_time
   logic unused_addr;
   assign unused_addr = ^{csr_req_i.addr[ApbAddrWidth-1:8], csr_req_i.addr[1:0]};
 
-  `OLT_ASSERT(dfe_in_window_a, |dfe_valid_i |-> running && slot_q != LastSlot, clk_i, rst_ni)
+  `OLT_ASSERT(dfe_in_window_a, |dfe_valid_i |-> running && slot_q != LastSlot, clk_i, rst_n)
   `OLT_ASSERT(count_next_a, slot_q < SlotWidth'(NumQuarters) || count_next_q == count_q + 1'b1,
-              clk_i, rst_ni)
-  `OLT_ASSERT(slot_in_range_a, slot_q <= LastSlot, clk_i, rst_ni)
-  `OLT_ASSERT(raw_period_a, raw_valid_q |=> !raw_valid_q, clk_i, rst_ni)
-  `OLT_ASSERT(frame_slot_zero_a, $rose(frame_q.valid) |-> slot_q == '0, clk_i, rst_ni)
-  `OLT_ASSERT(csr_stable_a, csr_req_i.valid && !csr_ready_q |=> csr_req_i.valid, clk_i, rst_ni)
-  `OLT_ASSERT_KNOWN(frame_valid_known_a, frame_q.valid, clk_i, rst_ni)
-  `OLT_ASSERT_KNOWN(pps_known_a, pps_o, clk_i, rst_ni)
+              clk_i, rst_n)
+  `OLT_ASSERT(slot_in_range_a, slot_q <= LastSlot, clk_i, rst_n)
+  `OLT_ASSERT(raw_period_a, raw_valid_q |=> !raw_valid_q, clk_i, rst_n)
+  `OLT_ASSERT(frame_slot_zero_a, $rose(frame_q.valid) |-> slot_q == '0, clk_i, rst_n)
+  `OLT_ASSERT(csr_stable_a, csr_req_i.valid && !csr_ready_q |=> csr_req_i.valid, clk_i, rst_n)
+  `OLT_ASSERT_KNOWN(frame_valid_known_a, frame_q.valid, clk_i, rst_n)
+  `OLT_ASSERT_KNOWN(pps_known_a, pps_o, clk_i, rst_n)
 
 endmodule

@@ -112,6 +112,7 @@ module olt_platform_tb;
   olt_time u_time (
     .clk_i         (clk),
     .rst_ni        (rst_n),
+    .rst_no        (),
     .enable_i      (time_enable),
     .band_valid_i  (band_valid),
     .band_sample_i (band_sample),
