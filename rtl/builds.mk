@@ -15,9 +15,11 @@ BUILDS ?= \
   olt_loop:rtl/olt_loop.f \
   olt_acq:rtl/olt_acq.f \
   olt_ctx:rtl/olt_ctx.f \
+  olt_ctx_shared:rtl/olt_ctx.f \
   olt_top:rtl/olt.f \
   olt_acq:rtl/olt_acq.f:Cells=64 \
   olt_ctx:rtl/olt_ctx.f:Lanes=1 \
+  olt_ctx_shared:rtl/olt_ctx.f:Lanes=1 \
   olt_top:rtl/olt.f:Lanes=1,Cells=64
 
 # Yosys reads the whole design once at full size and once at the reduced sizes of the layout
