@@ -22,8 +22,8 @@ Units
        interrupt status, soft resets
    * - ``olt_time``
      - 1
-     - Frame lock to band 0, strobe alignment and slips, 64-bit sample
-       count, measurement epoch, PPS, time mark
+     - Reset synchronizer, frame lock to band 0, strobe alignment and
+       slips, 64-bit sample count, measurement epoch, PPS, time mark
    * - ``olt_dfe``
      - 2
      - DC removal, AGC histogram, pulse blanker, two adaptive notches,
@@ -48,7 +48,7 @@ Units
    * - ``olt_dma``
      - 1
      - Dump and measurement rings over AXI4, staging RAM, interrupt
-       coalescing
+       coalescing, idle read channels
    * - ``olt_acqbuf``, ``olt_acq``, ``olt_peak``
      - 1 each
      - Snapshot capture, 1,024-cell search, peak detection and hand-off
@@ -189,7 +189,7 @@ chosen, or ``ok`` low when no pooled idle channel was free.
 Test probe
 ~~~~~~~~~~
 
-``olt_ctx`` drives an internal signal ``merge_probe`` of type
+``olt_ctx_shared`` drives an internal signal ``merge_probe`` of type
 ``olt_merge_probe_t``: valid for one cycle per merged update, with the
 channel and the sample count of the frame whose slot merged it. Up to eight
 lanes can merge in one cycle; such merges are reported one per cycle in turn,

@@ -58,8 +58,8 @@ Missed targets and sizes
        ``olt_loop`` were, inside the RTL of the rest (``make gates``), on
        the RTL before the idle clock gates, the first-dump rule and the
        notch change. No delays are simulated. The gate-level netlists keep
-       the merge probe register of ``olt_ctx`` for the harness, which the
-       netlist of ``make synth`` does not have.
+       the merge probe register of ``olt_ctx_shared`` for the harness,
+       which the netlist of ``make synth`` does not have.
    * - CI time
      - CI is aimed at half an hour and at most 45 minutes on two idle cores.
        After two attempts the best figure is 45 min 14 s for the whole

@@ -27,8 +27,8 @@ Without arguments it synthesizes ``olt_top`` from ``rtl/olt.f`` into
    acquisition cell array, because both are read and written in every cycle.
 3. The units in ``SYN_KEEP`` keep their boundaries and everything inside a
    unit is flattened. The default keeps ``olt_regs``, ``olt_time``, both
-   ``olt_dfe``, ``olt_codemem``, ``olt_ctx`` and its eight ``olt_lane``,
-   ``olt_loop``, ``olt_dma``, ``olt_acq``, ``olt_acqbuf`` and ``olt_peak``.
+   ``olt_dfe``, ``olt_codemem``, ``olt_ctx`` with its eight ``olt_lane``
+   and ``olt_ctx_shared``, ``olt_loop``, ``olt_dma``, ``olt_acq``, ``olt_acqbuf`` and ``olt_peak``.
 4. ``synth`` builds adders as Sklansky prefix trees, ``dfflibmap`` maps the
    flops onto the SEQ library, and ABC maps the logic (see below).
 5. OpenROAD reads the netlist with the cell and macro LEF and Liberty files,
@@ -106,8 +106,8 @@ three exceptions. There is no multicycle path.
        and hold arcs.
    * - False path from ``rst_ni``
      - The reset is asynchronous and its release is synchronized by
-       ``olt_rst_sync``. The reset tree is built in layout, where recovery
-       and removal are checked.
+       ``olt_rst_sync`` in ``olt_time``. The reset tree is built in layout,
+       where recovery and removal are checked.
    * - False path to every ``RESETN`` and ``SETN`` pin
      - The same reset tree, seen at the flops. Only data pins are timed.
    * - False path from ``time_mark_i``
@@ -509,9 +509,62 @@ default). The flow's log is ``$(PNR_OUT)/<unit>.log`` and its reports are in
 ``$(PNR_OUT)/reports/asap7/<unit>/base``.
 
 The units above 40,000 cells (``olt_ctx`` with its lanes, ``olt_loop`` and
-``olt_acq``) are not in the default list. ``olt_ctx`` and ``olt_acq`` are
-laid out at a reduced size of the same RTL (see `Reduced sizes`_ below), and
-``olt_loop`` has no reduced-size configuration.
+``olt_acq``) are not in the default list. ``olt_acq`` is laid out at a
+reduced size of the same RTL (see `Reduced sizes`_ below), ``olt_ctx`` as
+its two partitions (see `Partitions`_), of which ``olt_ctx_shared`` is
+reduced as well, and ``olt_loop`` has no reduced-size configuration.
+
+Partitions
+^^^^^^^^^^
+
+Every cell lies in exactly one layout. A parent that is not laid out
+contains only instances, wiring and assertions, so its cells are those of
+its children. ``olt_ctx`` is such a wrapper around its lanes and
+``olt_ctx_shared``, and both are laid out from ``rtl/olt_ctx.f``
+(``OLT_FILELIST_<unit>`` in ``syn/pnr/config.mk``). ``olt_top`` is a
+wrapper as well: the reset synchronizer is placed in ``olt_time`` and the
+idle AXI4 read channels are tied off in ``olt_dma``.
+
+Note that not every port between ``olt_ctx_shared`` and the lanes is
+registered on both sides. The lane kill, stage 0 of the frame line, the
+measurement enable, the slot choice of the lane control bits and the loop
+update routing pass from inputs of ``olt_ctx_shared`` to its outputs
+through logic only, so such a path gets the input and output delays of
+the layout on top of its own logic.
+
+.. list-table:: Partitions of the tracking engine and the top
+   :header-rows: 1
+   :widths: 28 18 20 34
+
+   * - Unit
+     - Parent
+     - Cells
+     - Note
+   * - ``olt_lane``
+     - ``olt_ctx``
+     - not run
+     - Eight instances, laid out once
+   * - ``olt_ctx_shared``, ``Lanes = 1``
+     - ``olt_ctx``
+     - 22,907
+     - Shadow descriptors, fetch, dump queue, measurement latch, registers
+       and flags, hand-off, merge monitor, frame line and soft reset
+   * - ``olt_ctx``
+     - ``olt_top``
+     - none of its own
+     - Wrapper, not laid out
+   * - ``olt_top``
+     - none
+     - none of its own
+     - Wrapper, not laid out
+
+The cells are those of the flow's synthesis step alone, run with
+``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk
+OLT_UNIT=<unit> synth``, and count each macro as one cell. ``olt_ctx_shared``
+has 4,790 flops and six ``fakeram7_64x256`` macros in 12,403 um\ :sup:`2`,
+and its synthesis took 6.1 minutes and 0.36 GB. The flow's synthesis of
+``olt_lane`` alone has not been run. In ``make synth`` each lane has 57,118
+to 57,226 cells.
 
 Port timing in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -739,8 +792,8 @@ Known weaknesses of the method:
 Reduced sizes
 ^^^^^^^^^^^^^
 
-``olt_ctx`` and ``olt_acq`` are laid out at a reduced size of the same RTL.
-The sizes are top-level parameters, set per unit in ``syn/pnr/config.mk``
+``olt_acq`` and ``olt_ctx_shared`` are laid out at a reduced size of the
+same RTL. The sizes are top-level parameters, set per unit in ``syn/pnr/config.mk``
 (``OLT_TOP_PARAMS_<unit>``) and handed to the slang front end as ``-G``
 options through the flow's ``VERILOG_TOP_PARAMS``. You start one unit at a
 time with::
@@ -762,11 +815,10 @@ time with::
        sums (1,600 bits) are flops instead of a macro, because they are
        below 4,096 bits. The capture buffer, replica generator, sequencer
        and peak detector are built at full size.
-   * - ``olt_ctx``
+   * - ``olt_ctx_shared``
      - ``Lanes = 1``
-     - The smallest tracking engine. It has one shadow bank instead of two,
-       so the turn between the banks is not laid out. Two lanes keep both
-       banks, at about 57,000 more cells.
+     - The shared logic of the smallest tracking engine. It has one shadow
+       bank instead of two, so the turn between the banks is not laid out.
 
 The flow's synthesis gives the following sizes. For ``olt_ctx`` only the
 synthesis step of the flow was run, with the same configuration. Cells count
@@ -1050,11 +1102,12 @@ A flop with an unknown reset or set goes unknown.
        of the RTL run: every dump and measurement record bit-exact against
        the model, the dump-to-update latency and the measured code phase.
 
-The harness reads the merge probe ``u_dut.u_ctx.merge_probe`` through the
-hierarchy, and the model places each loop update at the merge that the
-probe reports. The gate flow therefore synthesizes with ``OLT_KEEP_PROBES``
-defined, which puts a keep attribute on that net in ``olt_ctx``, so its 72
-bits survive as single-bit nets of the ``olt_ctx`` netlist.
+The harness reads the merge probe ``u_dut.u_ctx.u_shared.merge_probe``
+through the hierarchy, and the model places each loop update at the merge
+that the probe reports. The gate flow therefore synthesizes with
+``OLT_KEEP_PROBES`` defined, which puts a keep attribute on that net in
+``olt_ctx_shared``, so its 72 bits survive as single-bit nets of the
+``olt_ctx_shared`` netlist.
 ``dv/gates/gates_filelist.py`` finds them and writes
 ``olt_gates_probe.svh``, which ``tb_top`` includes when ``OLT_GATES_TOP`` is
 defined, and it stops with an error when a bit is missing. Note that the

@@ -8,11 +8,14 @@ processes one channel per cycle: the channel of slot ``s`` is read in the
 cycle where ``slot_i`` equals ``s``, advanced by one sample and written back
 before its next read twelve cycles later. All lanes work on the same slot in
 the same cycle, so every channel sees frame ``n`` within one 12-cycle window.
-Around the lanes, ``olt_ctx`` holds the shadow descriptors (``olt_shadow``),
-the start and ``ARM`` fetches (``olt_fetch``), the channel control flags,
-the dump queue (``olt_dump_queue``), the
-measurement latch (``olt_meas_latch``), the hand-off port (``olt_handoff``)
-and the latency monitor (``olt_merge_monitor``).
+Beside the lanes, ``olt_ctx_shared`` holds the logic that all lanes share:
+the soft reset, the frame line, the shadow descriptors (``olt_shadow``), the
+start and ``ARM`` fetches (``olt_fetch``), the channel control flags, the
+dump queue (``olt_dump_queue``), the measurement latch (``olt_meas_latch``),
+the hand-off port (``olt_handoff``) and the latency monitor
+(``olt_merge_monitor``). ``olt_ctx`` itself contains only the lane
+instances, ``olt_ctx_shared``, the wiring between them and the lane lockstep
+assertion, so that the lanes and the shared logic can be laid out apart.
 
 .. list-table:: Tracking engine files
    :header-rows: 1
@@ -21,8 +24,11 @@ and the latency monitor (``olt_merge_monitor``).
    * - File
      - Contents
    * - ``olt_ctx.sv``
-     - Soft reset, frame line, measurement enable, loop update routing and
-       the instances of the blocks below
+     - Lane instances, ``olt_ctx_shared`` and their wiring
+   * - ``olt_ctx_shared.sv``
+     - Soft reset, frame line, measurement enable, slot choice of the lane
+       control bits, loop update routing and the instances of the shared
+       blocks below
    * - ``olt_ctx_csr.sv``
      - Register decode, the register access state machine and the
        short-integration check of an ``ARM`` write
@@ -223,12 +229,12 @@ in the cycle whose clock edge it needs, and the gate passes that edge. The
 channel state, starting bits, generation counts, the hold counter and the
 slot of every stage stay on the free clock. The slot line keeps every
 lane's dump, measurement and merge slot equal to the others', which
-``olt_ctx``, the dump queue and the measurement latch rely on. After the
+``olt_ctx_shared``, the dump queue and the measurement latch rely on. After the
 hold only idle passes are in flight, so the stage registers of a stopped
 lane hold nothing that writes a bank or raises an output. The hazard
 tracking of ``read_after_writeback_a`` runs on the free clock and forgets
 every pass while the gate is closed. The dump queue and the measurement
-latch are in ``olt_ctx`` and run from the free clock.
+latch are in ``olt_ctx_shared`` and run from the free clock.
 
 Code generator and taps
 ~~~~~~~~~~~~~~~~~~~~~~~
