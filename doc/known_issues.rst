@@ -41,10 +41,19 @@ Missed targets and sizes
        * ``olt_ctx`` at ``Lanes = 1``: one attempt, stopped by the memory
          limit in the placement repair.
 
+       ``olt_ctx`` is now a wrapper and is laid out as ``olt_lane`` and
+       ``olt_ctx_shared``, neither of which has been laid out. Since their
+       layouts, ``olt_time`` holds the block's reset synchronizer and
+       ``olt_dma`` the idle AXI4 read channels, and neither has been laid
+       out again.
+
        The units above 40,000 cells do not finish in the hours and memory
        that one layout gets on this machine beside other work. The repair
        sees one corner's port latency at both corners, and sign-off takes
        the mean insertion delay without the spread of the tree.
+   * - Size of ``olt_lane``
+     - One lane is 73,833 cells in the flow's synthesis step, above the
+       limit of 60,000 cells for one layout. It has not been split.
    * - Gate-level simulation
      - ``make gates_reduced`` synthesizes the whole ``olt_top`` at
        ``Lanes = 1`` and ``Cells = 64`` as one netlist (297,052 cells), in

@@ -517,20 +517,13 @@ reduced as well, and ``olt_loop`` has no reduced-size configuration.
 Partitions
 ^^^^^^^^^^
 
-Every cell lies in exactly one layout. A parent that is not laid out
-contains only instances, wiring and assertions, so its cells are those of
-its children. ``olt_ctx`` is such a wrapper around its lanes and
-``olt_ctx_shared``, and both are laid out from ``rtl/olt_ctx.f``
-(``OLT_FILELIST_<unit>`` in ``syn/pnr/config.mk``). ``olt_top`` is a
-wrapper as well: the reset synchronizer is placed in ``olt_time`` and the
-idle AXI4 read channels are tied off in ``olt_dma``.
-
-Note that not every port between ``olt_ctx_shared`` and the lanes is
-registered on both sides. The lane kill, stage 0 of the frame line, the
-measurement enable, the slot choice of the lane control bits and the loop
-update routing pass from inputs of ``olt_ctx_shared`` to its outputs
-through logic only, so such a path gets the input and output delays of
-the layout on top of its own logic.
+The partitions are chosen so that every cell lies in exactly one layout. A
+parent that is not laid out contains only instances, wiring and
+assertions, so its cells are those of its children. ``olt_ctx`` is such a
+wrapper around its lanes and ``olt_ctx_shared``, and both are laid out from
+``rtl/olt_ctx.f`` (``OLT_FILELIST_<unit>`` in ``syn/pnr/config.mk``).
+``olt_top`` is a wrapper as well: the reset synchronizer is placed in
+``olt_time`` and the idle AXI4 read channels are tied off in ``olt_dma``.
 
 .. list-table:: Partitions of the tracking engine and the top
    :header-rows: 1
@@ -542,8 +535,8 @@ the layout on top of its own logic.
      - Note
    * - ``olt_lane``
      - ``olt_ctx``
-     - not run
-     - Eight instances, laid out once
+     - 73,833
+     - Eight instances, laid out once. Above the limit of 60,000 cells
    * - ``olt_ctx_shared``, ``Lanes = 1``
      - ``olt_ctx``
      - 22,907
@@ -558,13 +551,27 @@ the layout on top of its own logic.
      - none of its own
      - Wrapper, not laid out
 
-The cells are those of the flow's synthesis step alone, run with
-``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk
-OLT_UNIT=<unit> synth``, and count each macro as one cell. ``olt_ctx_shared``
-has 4,790 flops and six ``fakeram7_64x256`` macros in 12,403 um\ :sup:`2`,
-and its synthesis took 6.1 minutes and 0.36 GB. The flow's synthesis of
-``olt_lane`` alone has not been run. In ``make synth`` each lane has 57,118
-to 57,226 cells.
+The cells are those of the flow's synthesis step alone, run with ``make -f
+$FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk OLT_UNIT=<unit>
+synth``, and count each macro as one cell. ``olt_ctx_shared`` has 4,790
+flops and six ``fakeram7_64x256`` macros in 12,403 um\ :sup:`2`, and its
+synthesis took 6.1 minutes and 0.23 GB. ``olt_lane`` has 15,286 flops and
+four ``fakeregfile_32x46`` macros in 11,047 um\ :sup:`2`, and its synthesis
+took 6.1 minutes and 0.30 GB. Both times are wall times on a shared
+machine, and the memory is the peak of Yosys. Note that the flow's
+synthesis gives a lane about 16,600 cells more than ``make synth`` (57,118
+to 57,226 cells per lane). For the two wrappers, Yosys read the design at
+``Lanes = 1`` and ``Cells = 64`` and ran ``proc`` and ``opt_clean``, after
+which ``olt_top`` and ``olt_ctx`` contained only their submodule
+instances. At a reduced ``Lanes``, ``olt_top`` ties the code ports of the
+absent lanes to zero, which synthesis maps to tie cells.
+
+Not every port between ``olt_ctx_shared`` and the lanes is registered on
+both sides. The lane kill, stage 0 of the frame line, the measurement
+enable, the slot choice of the lane control bits and the loop update
+routing pass from inputs of ``olt_ctx_shared`` to its outputs through logic
+only, so such a path gets the input and output delays of the layout on top
+of its own logic.
 
 Port timing in layout
 ~~~~~~~~~~~~~~~~~~~~~
