@@ -13,6 +13,11 @@ BUILDS ?= \
   olt_dma:rtl/olt_dma.f \
   olt_dfe:rtl/olt_dfe.f \
   olt_loop:rtl/olt_loop.f \
+  olt_loop_engine:rtl/olt_loop.f \
+  olt_loop_disc:rtl/olt_loop.f \
+  olt_lock_cn0:rtl/olt_loop.f \
+  olt_loop_filter:rtl/olt_loop.f \
+  olt_cordic:rtl/olt_loop.f \
   olt_acq:rtl/olt_acq.f \
   olt_ctx:rtl/olt_ctx.f \
   olt_top:rtl/olt.f \

@@ -3,15 +3,19 @@
 // Package constants are shared with software and the testbench, not all are used in RTL
 lint_off -rule UNUSEDPARAM -file "*olt_pkg.sv"
 
+// The loop stage numbers cover the whole pipeline, and each partition of the loop engine linted
+// as a top uses its own
+lint_off -rule UNUSEDPARAM -file "*rtl/loop/olt_loop_pkg.sv"
+
 // Assertions sample the reset in disable iff, which is not a second flop reset
 lint_off -rule SYNCASYNCNET
 
 // The loop engine's only register is read-only, so write data is never used
-lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop.sv" -match "*'csr_req_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop_engine.sv" -match "*'csr_req_i'*"
 
 // Loop configuration words are read in part: the RAM output gives CODE_MS and CN0_WINDOW only,
 // the lock detectors take the thresholds and the filter the gains
-lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop.sv" -match "*'cfg_rdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop_engine.sv" -match "*'cfg_rdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_lock_cn0.sv" -match "*'cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/olt_loop_filter.sv" -match "*'cfg_i'*"
 

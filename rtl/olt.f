@@ -43,6 +43,7 @@ rtl/loop/olt_loop_mult.sv
 rtl/loop/olt_loop_disc.sv
 rtl/loop/olt_lock_cn0.sv
 rtl/loop/olt_loop_filter.sv
+rtl/loop/olt_loop_engine.sv
 rtl/loop/olt_loop.sv
 rtl/dma/olt_dma_pkg.sv
 rtl/dma/olt_dma_rows.sv

@@ -12,4 +12,5 @@ rtl/loop/olt_loop_mult.sv
 rtl/loop/olt_loop_disc.sv
 rtl/loop/olt_lock_cn0.sv
 rtl/loop/olt_loop_filter.sv
+rtl/loop/olt_loop_engine.sv
 rtl/loop/olt_loop.sv

@@ -6,8 +6,8 @@ SYN_OUT       ?= $(BUILD)/syn
 SYN_PERIOD_PS ?= 2083
 SYN_PARAMS    ?=
 SYN_DEFINES   ?=
-SYN_KEEP      ?= olt_regs olt_time olt_dfe olt_codemem olt_ctx olt_lane olt_loop olt_dma \
-                 olt_acq olt_acqbuf olt_peak
+SYN_KEEP      ?= olt_regs olt_time olt_dfe olt_codemem olt_ctx olt_lane olt_loop olt_loop_engine \
+                 olt_loop_disc olt_lock_cn0 olt_loop_filter olt_cordic olt_dma olt_acq olt_acqbuf olt_peak
 SYN_FLOP_ARRAYS ?= ^olt_(bank_ram|acq_array)[$$]|[.]u_lane[.]
 SYN_MEMORY_MAX_BITS ?= 4096
 SYN_MAX_FANOUT ?= 16

@@ -5,6 +5,11 @@ OLT_UNIT ?= olt_dma
 
 # Partitions below a unit's top are read from their parent's file list
 OLT_FILELIST_olt_lane = rtl/olt_ctx.f
+OLT_FILELIST_olt_loop_engine = rtl/olt_loop.f
+OLT_FILELIST_olt_loop_disc = rtl/olt_loop.f
+OLT_FILELIST_olt_lock_cn0 = rtl/olt_loop.f
+OLT_FILELIST_olt_loop_filter = rtl/olt_loop.f
+OLT_FILELIST_olt_cordic = rtl/olt_loop.f
 OLT_FILELIST ?= $(or $(OLT_FILELIST_$(OLT_UNIT)),rtl/$(OLT_UNIT).f)
 
 export PLATFORM        = asap7
@@ -63,7 +68,7 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 # The automatic macro placer ran for 20 to 33 minutes on these units without finishing, so their
 # macros are placed in columns by a script
-OLT_MACRO_SCRIPT_UNITS = olt_dma olt_loop olt_acq olt_ctx olt_lane
+OLT_MACRO_SCRIPT_UNITS = olt_dma olt_loop_engine olt_acq olt_ctx olt_lane
 export MACRO_PLACEMENT_TCL = $(if $(filter $(OLT_UNIT),$(OLT_MACRO_SCRIPT_UNITS)),$(OLT_ROOT)/syn/pnr/macros_left.tcl)
 
 # Timing repair
