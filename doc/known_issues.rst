@@ -35,6 +35,9 @@ Missed targets and sizes
          about 415 ps short of hold after the clock tree repair. The second
          was stopped by the memory limit in detailed placement (82,462
          instances).
+         It is now laid out by five partitions of 8,880 to 34,513 cells,
+         none placed yet, with the macro pins launched on the falling edge
+         to meet the macros' hold arc.
        * ``olt_acq`` at ``Cells = 64``: the first attempt stopped in the
          repair after global routing at -93.3 ps of setup. The second was
          stopped in global placement to free memory for the smaller units.

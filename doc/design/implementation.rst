@@ -28,7 +28,8 @@ Without arguments it synthesizes ``olt_top`` from ``rtl/olt.f`` into
 3. The units in ``SYN_KEEP`` keep their boundaries and everything inside a
    unit is flattened. The default keeps ``olt_regs``, ``olt_time``, both
    ``olt_dfe``, ``olt_codemem``, ``olt_ctx`` and its eight ``olt_lane``,
-   ``olt_loop``, ``olt_dma``, ``olt_acq``, ``olt_acqbuf`` and ``olt_peak``.
+   ``olt_loop`` and its five partitions, ``olt_dma``, ``olt_acq``,
+   ``olt_acqbuf`` and ``olt_peak``.
 4. ``synth`` builds adders as Sklansky prefix trees, ``dfflibmap`` maps the
    flops onto the SEQ library, and ABC maps the logic (see below).
 5. OpenROAD reads the netlist with the cell and macro LEF and Liberty files,
@@ -511,7 +512,8 @@ default). The flow's log is ``$(PNR_OUT)/<unit>.log`` and its reports are in
 The units above 40,000 cells (``olt_ctx`` with its lanes, ``olt_loop`` and
 ``olt_acq``) are not in the default list. ``olt_ctx`` and ``olt_acq`` are
 laid out at a reduced size of the same RTL (see `Reduced sizes`_ below), and
-``olt_loop`` has no reduced-size configuration.
+``olt_loop`` is laid out by its five partitions (see `Loop engine
+partitions`_ below).
 
 Port timing in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -897,9 +899,122 @@ the peak), time was.
      - Synthesis 5 min, floorplan 20 min, placement 32 min, clock tree
        synthesis 12 min, global routing 80 min to the stop
 
-The hold failures at the data inputs of the configuration macros were not
-analysed further. A second attempt needs them understood first, and its
-global routing alone ran for more than 80 minutes without finishing.
+Its global routing alone ran for more than 80 minutes without finishing.
+Note that the configuration RAM is built from ``fakeregfile_128x64`` macros
+(``olt_ram_1r1w``) and the state RAM from ``fakeram7_128x64`` macros
+(``olt_ram_1p``). Their Liberty files give the same arcs.
+
+Loop engine partitions
+^^^^^^^^^^^^^^^^^^^^^^
+
+``olt_loop`` holds only the instances of five partitions and their wiring,
+and each partition is laid out alone with ``OLT_UNIT=<partition>``, read
+from ``rtl/olt_loop.f``. The figures below come from the flow's synthesis
+step alone, ``make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/pnr/config.mk
+OLT_UNIT=<partition> synth``, on the present RTL. Area includes the macros.
+The Yosys time is the elapsed time of the flow's main synthesis script on a
+shared machine, with its CPU time in parentheses.
+
+.. list-table:: Partitions of ``olt_loop`` (parent ``olt_loop``)
+   :header-rows: 1
+   :widths: 22 12 10 22 14 20
+
+   * - Partition
+     - Cells
+     - Flops
+     - Macros
+     - Area (um\ :sup:`2`)
+     - Yosys time
+   * - ``olt_loop_engine``
+     - 34,513
+     - 8,398
+     - 6 ``fakeram7_128x64``, 12 ``fakeregfile_128x64``
+     - 10,730
+     - 5 min 45 s (30 s)
+   * - ``olt_lock_cn0``
+     - 15,957
+     - 8,234
+     - none
+     - 3,785
+     - 1 min 51 s (26 s)
+   * - ``olt_loop_filter``
+     - 14,372
+     - 6,815
+     - none
+     - 3,305
+     - 5 min 47 s (31 s)
+   * - ``olt_loop_disc``
+     - 10,458
+     - 4,292
+     - none
+     - 2,207
+     - 2 min 13 s (18 s)
+   * - ``olt_cordic``
+     - 8,880
+     - 1,037
+     - none
+     - 1,218
+     - 1 min 19 s (21 s)
+
+Every partition is below the limit of 60,000 cells for one layout. The
+engine has one clock gate besides its flops, and 569 of its flops are the
+falling-edge launch flops of its macro pins (see below). Together the
+partitions have 84,180 cells, against 77,474 for the whole unit, because
+the mapper no longer optimizes across their boundaries and the engine now
+has its launch flops. Every partition port is timed against ``clk_io`` like
+a unit port, although some of them (the CORDIC requests, the dump fields)
+are not registered on both sides. None of the partitions has been placed
+or routed yet.
+
+Hold at the loop engine's macros
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The Liberty files of both macros give these figures, the same at every
+input slew and load, from one typical operating condition that the flow
+uses at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Arc or pin
+     - Value
+   * - Setup of data, address and enables to the rising clock
+     - 50 ps
+   * - Hold of data, address and enables after the rising clock
+     - 50 ps
+   * - Clock to read data
+     - 218 ps
+   * - Clock pin capacitance
+     - 25 fF (two pins on ``fakeregfile_128x64``), against 5 fF on a data
+       pin and 0.52 fF on the clock pin of ``DFFHQNx1``
+   * - Clock insertion inside the macro
+     - None (no clock tree path arc)
+
+Without an internal insertion delay the macro captures on the edge at its
+pin, and clock tree synthesis has nothing to balance it against. Each
+clock pin loads the tree like about 50 flops, and the macros are stacked
+in a corner by ``macros_left.tcl``, so their pins are reached later than
+the flops spread over the core. In the first layout the write data,
+address and enable of the configuration macros came straight from
+``cfg_write_i`` and so were launched at the latency of ``clk_io`` plus
+30 ps. Hold at the pin needs the launch to reach it 50 ps plus 20 ps of
+uncertainty after the pin's own clock edge. A shortfall of 415 ps
+therefore means the macro clock pins were reached at least 375 ps after
+the launching edge. The repair had to add about that delay to each of the
+735 write pins of the twelve macros (213 data bits in three rows, seven
+address bits and an enable per macro), about 20 buffers a pin, besides
+the other failing endpoints, and 16,474 buffers were not enough.
+
+The engine now launches every input pin of both RAMs from flops on the
+falling edge (``cfg_*_q`` and ``state_*_q`` in ``olt_loop_engine``). The
+macros still write and read on the rising edge of the same cycle, so the
+behaviour is unchanged. Hold at a pin then has half a period (1,041 ps)
+less the clock-to-output delay, minus the lateness of the pin, and setup
+keeps half a period for the short path from the flop to the pin. The
+paths into the falling-edge flops have half a period as well, which
+leaves about 300 ps after an input delay of a third of the period for the
+address multiply of ``cfg_addr``.
 
 Attempts with the repair against the unit's own tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
