@@ -110,17 +110,6 @@ module olt_loop_engine
   logic [CfgWidth-1:0] cfg_hold_rdata_raw;
   olt_loop_cfg_t cfg_hold_rdata;
 
-  // Macro pins, launched on the falling edge
-  logic cfg_we_q;
-  logic [CfgAddrWidth-1:0] cfg_waddr_q;
-  logic [CfgWidth-1:0] cfg_wdata_q;
-  logic cfg_re_q;
-  logic [CfgAddrWidth-1:0] cfg_raddr_q;
-  logic state_en_q;
-  logic state_we_q;
-  logic [StateAddrWidth-1:0] state_addr_q;
-  olt_loop_state_t state_wdata_q;
-
   // Stage 0 decisions
   logic chan_valid;
   logic zero_power;
@@ -202,33 +191,6 @@ module olt_loop_engine
   assign cfg_raddr = cfg_addr(dump_q.channel, dump_q.cfg_select);
   assign cfg_accept_addr = cfg_addr(dump_i.channel, dump_i.cfg_select);
 
-  // Launch every input pin of the configuration and state macros on the falling edge. The
-  // macros have no clock tree inside and a 50 ps hold arc, and their clock pins are reached
-  // later than the flops and ports that would launch them on the rising edge, so hold would
-  // need hundreds of picoseconds of delay buffers on every pin. The rising edge still writes
-  // and reads, in the same cycle as before.
-  always_ff @(negedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_we_q   <= 1'b0;
-      cfg_re_q   <= 1'b0;
-      state_en_q <= 1'b0;
-      state_we_q <= 1'b0;
-    end else begin
-      cfg_we_q   <= cfg_write_i.valid;
-      cfg_re_q   <= valid_q[0];
-      state_en_q <= state_en;
-      state_we_q <= state_we;
-    end
-  end
-
-  always_ff @(negedge clk_i) begin
-    cfg_waddr_q   <= cfg_waddr;
-    cfg_wdata_q   <= cfg_write_i.cfg;
-    cfg_raddr_q   <= cfg_raddr;
-    state_addr_q  <= state_addr;
-    state_wdata_q <= state_wdata;
-  end
-
   // Read the dump's entry in the cycle after the accept. A fetch may rewrite the entry from
   // the next cycle on while the dump is still in the pipeline, so the entry is copied by tag
   // and never read again.
@@ -238,11 +200,11 @@ module olt_loop_engine
       .Macro(1'b1)
   ) u_cfg (
       .clk_i  (clk_i),
-      .we_i   (cfg_we_q),
-      .waddr_i(cfg_waddr_q),
-      .wdata_i(cfg_wdata_q),
-      .re_i   (cfg_re_q),
-      .raddr_i(cfg_raddr_q),
+      .we_i   (cfg_write_i.valid),
+      .waddr_i(cfg_waddr),
+      .wdata_i(cfg_write_i.cfg),
+      .re_i   (valid_q[0]),
+      .raddr_i(cfg_raddr),
       .rdata_o(cfg_rdata_raw)
   );
 
@@ -292,8 +254,7 @@ module olt_loop_engine
   logic state_cmd_we_q;
   logic [StateAddrWidth-1:0] state_cmd_addr_q;
 
-  // Register the pipeline's commands one cycle ahead, which leaves the half cycle to the pin
-  // flops for the address select alone
+  // Register the pipeline's commands one cycle ahead so that the macro pins start at flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_cmd_en_q   <= 1'b0;
@@ -319,10 +280,10 @@ module olt_loop_engine
       .Depth(NumChannels)
   ) u_state (
       .clk_i  (clk_i),
-      .en_i   (state_en_q),
-      .we_i   (state_we_q),
-      .addr_i (state_addr_q),
-      .wdata_i(state_wdata_q),
+      .en_i   (state_en),
+      .we_i   (state_we),
+      .addr_i (state_addr),
+      .wdata_i(state_wdata),
       .rdata_o(state_rdata_raw)
   );
 
