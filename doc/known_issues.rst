@@ -35,9 +35,11 @@ Missed targets and sizes
          about 415 ps short of hold after the clock tree repair. The second
          was stopped by the memory limit in detailed placement (82,462
          instances).
-         It is now laid out by five partitions of 8,880 to 34,513 cells,
-         none placed yet, with the macro pins launched on the falling edge
-         to meet the macros' hold arc.
+         It is now laid out by five partitions of 8,880 to 33,913 cells,
+         none laid out yet. A run of ``olt_loop_engine`` to clock tree
+         synthesis left the flops behind its pipeline clock gate out of the
+         tree (sinks 177 to 2,033 ps at BC), so the skew at its macros is
+         not yet fixed.
        * ``olt_acq`` at ``Cells = 64``: the first attempt stopped in the
          repair after global routing at -93.3 ps of setup. The second was
          stopped in global placement to free memory for the smaller units.

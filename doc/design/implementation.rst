@@ -926,11 +926,11 @@ shared machine, with its CPU time in parentheses.
      - Area (um\ :sup:`2`)
      - Yosys time
    * - ``olt_loop_engine``
-     - 34,513
-     - 8,398
+     - 33,913
+     - 7,829
      - 6 ``fakeram7_128x64``, 12 ``fakeregfile_128x64``
-     - 10,730
-     - 5 min 45 s (30 s)
+     - 10,520
+     - 3 min 23 s (27 s)
    * - ``olt_lock_cn0``
      - 15,957
      - 8,234
@@ -957,14 +957,13 @@ shared machine, with its CPU time in parentheses.
      - 1 min 19 s (21 s)
 
 Every partition is below the limit of 60,000 cells for one layout. The
-engine has one clock gate besides its flops, and 569 of its flops are the
-falling-edge launch flops of its macro pins (see below). Together the
-partitions have 84,180 cells, against 77,474 for the whole unit, because
-the mapper no longer optimizes across their boundaries and the engine now
-has its launch flops. Every partition port is timed against ``clk_io`` like
+engine has one clock gate besides its flops. Together the partitions have
+83,580 cells, against 77,474 for the whole unit in its first layout,
+because the mapper no longer optimizes across their boundaries and the RTL
+has changed since. Every partition port is timed against ``clk_io`` like
 a unit port, although some of them (the CORDIC requests, the dump fields)
 are not registered on both sides. None of the partitions has been placed
-or routed yet.
+or routed yet, apart from the short run described below.
 
 Hold at the loop engine's macros
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -992,29 +991,42 @@ uses at both corners.
      - None (no clock tree path arc)
 
 Without an internal insertion delay the macro captures on the edge at its
-pin, and clock tree synthesis has nothing to balance it against. Each
-clock pin loads the tree like about 50 flops, and the macros are stacked
-in a corner by ``macros_left.tcl``, so their pins are reached later than
-the flops spread over the core. In the first layout the write data,
-address and enable of the configuration macros came straight from
-``cfg_write_i`` and so were launched at the latency of ``clk_io`` plus
-30 ps. Hold at the pin needs the launch to reach it 50 ps plus 20 ps of
-uncertainty after the pin's own clock edge. A shortfall of 415 ps
+pin, and clock tree synthesis has nothing inside the macro to balance
+against. Hold at a data, address or enable pin needs the launched value to
+arrive 50 ps plus 20 ps of uncertainty after the clock edge at the macro's
+own pin. In the first layout the write data, address and enable of the
+configuration macros came straight from ``cfg_write_i``, launched at the
+latency of ``clk_io`` plus 30 ps, and that run took the latency from the
+constraint file and not from the unit's own tree. A shortfall of 415 ps
 therefore means the macro clock pins were reached at least 375 ps after
-the launching edge. The repair had to add about that delay to each of the
-735 write pins of the twelve macros (213 data bits in three rows, seven
-address bits and an enable per macro), about 20 buffers a pin, besides
-the other failing endpoints, and 16,474 buffers were not enough.
+the edge that the ports were timed from. The repair had to add about that
+delay to each of the 735 write pins of the twelve macros (213 data bits in
+three rows, seven address bits and an enable per macro), about 20 buffers
+a pin, besides the other failing endpoints, and 16,474 buffers were not
+enough.
 
-The engine now launches every input pin of both RAMs from flops on the
-falling edge (``cfg_*_q`` and ``state_*_q`` in ``olt_loop_engine``). The
-macros still write and read on the rising edge of the same cycle, so the
-behaviour is unchanged. Hold at a pin then has half a period (1,041 ps)
-less the clock-to-output delay, minus the lateness of the pin, and setup
-keeps half a period for the short path from the flop to the pin. The
-paths into the falling-edge flops have half a period as well, which
-leaves about 300 ps after an input delay of a third of the period for the
-address multiply of ``cfg_addr``.
+A short run of the flow up to clock tree synthesis on ``olt_loop_engine``
+(``make -f $(FLOW_HOME)/Makefile ... OLT_UNIT=olt_loop_engine cts``, with
+the macro pins launched on the falling edge as a trial) showed the tree
+itself. Clock tree synthesis found two nets: ``clk_i`` with 31 sinks (the
+30 macro clock pins and, by count, the clock gate), built with a path depth of 2 to 3 buffers and 247 um of
+average sink wire, and ``clk_i_regs`` for the flops, with a depth of 5 to
+6 and 33 delay buffers inserted to balance the two. ``clk_i_regs`` took
+7,299 of the 8,398 flops, and the others, among them every flop behind the
+pipeline clock gate, were in neither net. ``cts_repair.tcl`` then measured
+8,429 sinks between 177.20 and 2,032.56 ps at BC (mean 912.69 ps). With
+the macro pins this early against the launching flops, the falling-edge
+launch left 1,341 setup violations, the worst -810.8 ps at a configuration
+macro, and the trial was withdrawn. That run was stopped in its repair, so
+it gives no hold figure.
+
+The hold shortfall is therefore one of skew and not of the macro's arcs.
+The macro pins sit on a short tree of their own, the ports are timed from
+a single latency, and the gated flops are not balanced at all, so a pin
+can be early or late against its launch by most of a period. The fix
+belongs in the clock tree (the gated net built and balanced with
+``clk_i_regs``, and the macro net balanced against both) and is not done
+yet.
 
 Attempts with the repair against the unit's own tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
