@@ -28,7 +28,8 @@ Without arguments it synthesizes ``olt_top`` from ``rtl/olt.f`` into
 3. The units in ``SYN_KEEP`` keep their boundaries and everything inside a
    unit is flattened. The default keeps ``olt_regs``, ``olt_time``, both
    ``olt_dfe``, ``olt_codemem``, ``olt_ctx`` with its eight ``olt_lane``
-   and ``olt_ctx_shared``, ``olt_loop``, ``olt_dma``, ``olt_acq``, ``olt_acqbuf`` and ``olt_peak``.
+   and ``olt_ctx_shared``, ``olt_loop`` and its five partitions, ``olt_dma``,
+   ``olt_acq``, ``olt_acqbuf`` and ``olt_peak``.
 4. ``synth`` builds adders as Sklansky prefix trees, ``dfflibmap`` maps the
    flops onto the SEQ library, and ABC maps the logic (see below).
 5. OpenROAD reads the netlist with the cell and macro LEF and Liberty files,
@@ -572,6 +573,10 @@ enable, the slot choice of the lane control bits and the loop update
 routing pass from inputs of ``olt_ctx_shared`` to its outputs through logic
 only, so such a path gets the input and output delays of the layout on top
 of its own logic.
+``olt_acq``) are not in the default list. ``olt_ctx`` and ``olt_acq`` are
+laid out at a reduced size of the same RTL (see `Reduced sizes`_ below), and
+``olt_loop`` is laid out by its five partitions (see `Loop engine
+partitions`_ below).
 
 Port timing in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -956,9 +961,134 @@ the peak), time was.
      - Synthesis 5 min, floorplan 20 min, placement 32 min, clock tree
        synthesis 12 min, global routing 80 min to the stop
 
-The hold failures at the data inputs of the configuration macros were not
-analysed further. A second attempt needs them understood first, and its
-global routing alone ran for more than 80 minutes without finishing.
+Its global routing alone ran for more than 80 minutes without finishing.
+Note that the configuration RAM is built from ``fakeregfile_128x64`` macros
+(``olt_ram_1r1w``) and the state RAM from ``fakeram7_128x64`` macros
+(``olt_ram_1p``). Their Liberty files give the same arcs.
+
+Loop engine partitions
+^^^^^^^^^^^^^^^^^^^^^^
+
+``olt_loop`` holds only the instances of five partitions and their wiring,
+and each partition is laid out alone with ``OLT_UNIT=<partition>``, read
+from ``rtl/olt_loop.f``. The figures below come from the flow's synthesis
+step alone, ``make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/pnr/config.mk
+OLT_UNIT=<partition> synth``, on the present RTL. Area includes the macros.
+The Yosys time is the elapsed time of the flow's main synthesis script on a
+shared machine, with its CPU time in parentheses.
+
+.. list-table:: Partitions of ``olt_loop`` (parent ``olt_loop``)
+   :header-rows: 1
+   :widths: 22 12 10 22 14 20
+
+   * - Partition
+     - Cells
+     - Flops
+     - Macros
+     - Area (um\ :sup:`2`)
+     - Yosys time
+   * - ``olt_loop_engine``
+     - 33,913
+     - 7,829
+     - 6 ``fakeram7_128x64``, 12 ``fakeregfile_128x64``
+     - 10,520
+     - 3 min 23 s (27 s)
+   * - ``olt_lock_cn0``
+     - 15,957
+     - 8,234
+     - none
+     - 3,785
+     - 1 min 51 s (26 s)
+   * - ``olt_loop_filter``
+     - 14,372
+     - 6,815
+     - none
+     - 3,305
+     - 5 min 47 s (31 s)
+   * - ``olt_loop_disc``
+     - 10,458
+     - 4,292
+     - none
+     - 2,207
+     - 2 min 13 s (18 s)
+   * - ``olt_cordic``
+     - 8,880
+     - 1,037
+     - none
+     - 1,218
+     - 1 min 19 s (21 s)
+
+Every partition is below the limit of 60,000 cells for one layout. The
+engine has one clock gate besides its flops. Together the partitions have
+83,580 cells, against 77,474 for the whole unit in its first layout,
+because the mapper no longer optimizes across their boundaries and the RTL
+has changed since. Every partition port is timed against ``clk_io`` like
+a unit port, although some of them (the CORDIC requests, the dump fields)
+are not registered on both sides. None of the partitions has been placed
+or routed yet, apart from the short run described below.
+
+Hold at the loop engine's macros
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The Liberty files of both macros give these figures, the same at every
+input slew and load, from one typical operating condition that the flow
+uses at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Arc or pin
+     - Value
+   * - Setup of data, address and enables to the rising clock
+     - 50 ps
+   * - Hold of data, address and enables after the rising clock
+     - 50 ps
+   * - Clock to read data
+     - 218 ps
+   * - Clock pin capacitance
+     - 25 fF (two pins on ``fakeregfile_128x64``), against 5 fF on a data
+       pin and 0.52 fF on the clock pin of ``DFFHQNx1``
+   * - Clock insertion inside the macro
+     - None (no clock tree path arc)
+
+Without an internal insertion delay the macro captures on the edge at its
+pin, and clock tree synthesis has nothing inside the macro to balance
+against. Hold at a data, address or enable pin needs the launched value to
+arrive 50 ps plus 20 ps of uncertainty after the clock edge at the macro's
+own pin. In the first layout the write data, address and enable of the
+configuration macros came straight from ``cfg_write_i``, launched at the
+latency of ``clk_io`` plus 30 ps, and that run took the latency from the
+constraint file and not from the unit's own tree. A shortfall of 415 ps
+therefore means the macro clock pins were reached at least 375 ps after
+the edge that the ports were timed from. The repair had to add about that
+delay to each of the 735 write pins of the twelve macros (213 data bits in
+three rows, seven address bits and an enable per macro), about 20 buffers
+a pin, besides the other failing endpoints, and 16,474 buffers were not
+enough.
+
+A short run of the flow up to clock tree synthesis on ``olt_loop_engine``
+(``make -f $(FLOW_HOME)/Makefile ... OLT_UNIT=olt_loop_engine cts``, with
+the macro pins launched on the falling edge as a trial) showed the tree
+itself. Clock tree synthesis found two nets: ``clk_i`` with 31 sinks (the
+30 macro clock pins and, by count, the clock gate), built with a path depth of 2 to 3 buffers and 247 um of
+average sink wire, and ``clk_i_regs`` for the flops, with a depth of 5 to
+6 and 33 delay buffers inserted to balance the two. ``clk_i_regs`` took
+7,299 of the 8,398 flops, and the others, among them every flop behind the
+pipeline clock gate, were in neither net. ``cts_repair.tcl`` then measured
+8,429 sinks between 177.20 and 2,032.56 ps at BC (mean 912.69 ps). With
+the macro pins this early against the launching flops, the falling-edge
+launch left 1,341 setup violations, the worst -810.8 ps at a configuration
+macro, and the trial was withdrawn. That run was stopped in its repair, so
+it gives no hold figure.
+
+The hold shortfall is therefore one of skew and not of the macro's arcs.
+The macro pins sit on a short tree of their own, the ports are timed from
+a single latency, and the gated flops are not balanced at all, so a pin
+can be early or late against its launch by most of a period. The fix
+belongs in the clock tree (the gated net built and balanced with
+``clk_i_regs``, and the macro net balanced against both) and is not done
+yet.
 
 Attempts with the repair against the unit's own tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -8,6 +8,11 @@ OLT_UNIT ?= olt_dma
 OLT_FILELIST_olt_lane_ctx = rtl/olt_ctx.f
 OLT_FILELIST_olt_lane_core = rtl/olt_ctx.f
 OLT_FILELIST_olt_ctx_shared = rtl/olt_ctx.f
+OLT_FILELIST_olt_loop_engine = rtl/olt_loop.f
+OLT_FILELIST_olt_loop_disc = rtl/olt_loop.f
+OLT_FILELIST_olt_lock_cn0 = rtl/olt_loop.f
+OLT_FILELIST_olt_loop_filter = rtl/olt_loop.f
+OLT_FILELIST_olt_cordic = rtl/olt_loop.f
 OLT_FILELIST ?= $(or $(OLT_FILELIST_$(OLT_UNIT)),rtl/$(OLT_UNIT).f)
 
 export PLATFORM        = asap7
@@ -71,7 +76,7 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 # The automatic macro placer ran for 20 to 33 minutes on these units without finishing, so their
 # macros are placed in columns by a script
-OLT_MACRO_SCRIPT_UNITS = olt_dma olt_loop olt_acq olt_ctx olt_lane_core olt_ctx_shared
+OLT_MACRO_SCRIPT_UNITS = olt_dma olt_loop_engine olt_acq olt_ctx olt_lane_core olt_ctx_shared
 export MACRO_PLACEMENT_TCL = $(if $(filter $(OLT_UNIT),$(OLT_MACRO_SCRIPT_UNITS)),$(OLT_ROOT)/syn/pnr/macros_left.tcl)
 
 # Timing repair
