@@ -248,7 +248,7 @@ LoopOutput LoopEngine::process(const Dump& dump) {
   // Integration time change
   if (st.valid && t != st.ilen) clear_windows(st);
 
-  // First dump after a start: clear as a reseed does, then leave the lock and C/N0 state untouched
+  // First dump after a start: clear as a reseed does, then leave the lock, C/N0 and loop filter state untouched
   if (dump.first) clear_detectors(st);
 
   // Zero power
@@ -309,8 +309,8 @@ LoopOutput LoopEngine::process(const Dump& dump) {
       lock_and_cn0(st, cfg, dump, pd, fd, fd_valid, four, t);
     }
 
-    // Carrier loop
-    if (carr_hw) {
+    // Carrier loop, held on a first dump
+    if (carr_hw && !dump.first) {
       st.acc = sat(st.acc + loop_gain(cfg.pll_k3, pd) + loop_gain(cfg.fll_k2, fd), kInt40Min, kInt40Max);
       st.vel = sat(st.vel + asr(st.acc, 8) + loop_gain(cfg.pll_k2, pd) + loop_gain(cfg.fll_k1, fd), kInt40Min,
                    kInt40Max);
@@ -319,8 +319,8 @@ LoopOutput LoopEngine::process(const Dump& dump) {
       carr_apply = true;
     }
 
-    // Code loop
-    if (code_hw) {
+    // Code loop, held on a first dump
+    if (code_hw && !dump.first) {
       int64_t dc = sat(asr(int64_t(carr_rate) - st.cref, 8), -32768, 32767);
       int64_t aid = asr(dc * cfg.aid_ratio, 6);
       st.cint = sat(st.cint + loop_gain(cfg.dll_k2, cd), kInt40Min, kInt40Max);

@@ -171,16 +171,16 @@ LoopDoubleOutput LoopDouble::process(const Dump& dump) {
       }
     }
 
-    // Carrier loop
-    if (carr_hw) {
+    // Carrier loop, held on a first dump
+    if (carr_hw && !dump.first) {
       st.acc += gain(cfg.pll_k3, pd) + gain(cfg.fll_k2, fd);
       st.vel += st.acc / 256.0 + gain(cfg.pll_k2, pd) + gain(cfg.fll_k1, fd);
       carr_units = (st.vel + gain(cfg.pll_k1, pd)) / 256.0;
       out.carr_apply = true;
     }
 
-    // Carrier-aided code loop
-    if (code_hw) {
+    // Carrier-aided code loop, held on a first dump
+    if (code_hw && !dump.first) {
       double aid = (carr_units - st.cref) / 256.0 * cfg.aid_ratio / 64.0;
       st.cint += gain(cfg.dll_k2, cd);
       code_units = (st.cint + gain(cfg.dll_k1, cd) + aid) / 256.0;

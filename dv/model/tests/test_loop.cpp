@@ -166,17 +166,21 @@ MODEL_TEST(loop_zero_power_rule) {
 }
 
 MODEL_TEST(loop_first_dump_left_out) {
-  // A short, weak first dump is run through the loops but leaves the lock and C/N0 state clear
+  // A short, weak first dump reports its discriminators but holds the loops and leaves lock and C/N0 clear
   LoopEngine engine;
-  Dump first = prompt_dump(3000, 2500);
+  Dump first = prompt_dump(3000, 2500, 0.6);
   first.first = true;
   first.disc_four_quadrant = true;
   LoopOutput out = engine.process(first);
   CHECK(out.record.first);
   CHECK(out.record.phase_disc != 0);
   CHECK_EQ(out.record.freq_disc, 0);
-  CHECK(out.update.carr_apply && out.update.code_apply);
-  CHECK(out.update.carr_rate != first.carr_rate);
+  CHECK(out.record.code_disc != 0);
+  CHECK(!out.update.carr_apply && !out.update.code_apply);
+  CHECK_EQ(out.update.carr_rate, first.carr_rate);
+  CHECK_EQ(out.update.code_rate, first.code_rate);
+  CHECK_EQ(out.record.carr_rate, first.carr_rate);
+  CHECK_EQ(out.record.code_rate, first.code_rate);
   CHECK(!out.update.lock.phase && !out.update.lock.freq && !out.update.lock.code);
   CHECK_EQ(out.update.cn0, 0);
   LoopState st = engine.state(7);
@@ -186,17 +190,36 @@ MODEL_TEST(loop_first_dump_left_out) {
   CHECK_EQ(st.wcnt, 0);
   CHECK_EQ(st.sum_w, 0u);
 
+  // Integrators hold the reseed from the dump's rates
+  CHECK_EQ(st.vel, int64_t(first.carr_rate) * 256);
+  CHECK_EQ(st.acc, 0);
+  CHECK_EQ(st.cint, int64_t(first.code_rate) * 256);
+  CHECK_EQ(st.cref, first.carr_rate);
+
   // The next dump opens the window and counts phase lock, with FD taken as zero
   Dump second = prompt_dump(20000, 0);
   second.disc_four_quadrant = true;
   out = engine.process(second);
   CHECK(!out.record.first);
   CHECK_EQ(out.record.freq_disc, 0);
+  CHECK(out.update.carr_apply && out.update.code_apply);
   CHECK_EQ(engine.state(7).pcnt, 1);
   CHECK_EQ(engine.state(7).fcnt, 0);
   CHECK_EQ(engine.state(7).wcnt, 1);
   CHECK_EQ(engine.state(7).wshift, bitlen(20000) - 12);
   CHECK(engine.state(7).hvalid);
+
+  // After the first dump the loops run as on a channel whose first dump was the second
+  {
+    LoopEngine fresh;
+    Dump alone = second;
+    LoopOutput ref = fresh.process(alone);
+    CHECK_EQ(out.update.carr_rate, ref.update.carr_rate);
+    CHECK_EQ(out.update.code_rate, ref.update.code_rate);
+    CHECK_EQ(engine.state(7).vel, fresh.state(7).vel);
+    CHECK_EQ(engine.state(7).acc, fresh.state(7).acc);
+    CHECK_EQ(engine.state(7).cint, fresh.state(7).cint);
+  }
 
   // A first dump on a running channel clears lock and C/N0 whatever the loop modes
   for (int k = 0; k < 40; ++k) engine.process(second);
@@ -208,6 +231,37 @@ MODEL_TEST(loop_first_dump_left_out) {
   CHECK(!out.update.carr_apply && !out.update.code_apply);
   CHECK(!out.update.lock.phase && !out.update.lock.code);
   CHECK_EQ(out.update.cn0, 0);
+
+  // A first dump in hardware mode with unchanged generations holds every integrator
+  for (int k = 0; k < 10; ++k) engine.process(second);
+  LoopState running = engine.state(7);
+  Dump held = prompt_dump(9000, 14000, 0.5);
+  held.first = true;
+  held.disc_four_quadrant = true;
+  held.carr_rate = 140000;
+  held.code_rate = 0x01A30100u;
+  out = engine.process(held);
+  CHECK(!out.update.carr_apply && !out.update.code_apply);
+  CHECK_EQ(out.update.carr_rate, 140000);
+  CHECK_EQ(out.update.code_rate, 0x01A30100u);
+  CHECK(out.record.phase_disc != 0 && out.record.code_disc != 0);
+  CHECK_EQ(engine.state(7).vel, running.vel);
+  CHECK_EQ(engine.state(7).acc, running.acc);
+  CHECK_EQ(engine.state(7).cint, running.cint);
+  CHECK_EQ(engine.state(7).cref, running.cref);
+  CHECK(!out.update.lock.phase && !out.update.lock.code);
+  CHECK_EQ(out.update.cn0, 0);
+
+  // A first dump with new generations reseeds from its rates and holds there
+  Dump moved = held;
+  moved.carr_gen = 2;
+  moved.code_gen = 2;
+  out = engine.process(moved);
+  CHECK(!out.update.carr_apply && !out.update.code_apply);
+  CHECK_EQ(engine.state(7).vel, int64_t(140000) * 256);
+  CHECK_EQ(engine.state(7).acc, 0);
+  CHECK_EQ(engine.state(7).cint, int64_t(0x01A30100u) * 256);
+  CHECK_EQ(engine.state(7).cref, 140000);
 
   // A zero-power first dump leaves the same state
   Dump zero = second;
