@@ -527,6 +527,17 @@ RTL was written.
        on the free clock.
      - ``loop_test`` (``config`` offers dumps in every grid phase),
        ``make latency_target``
+   * - 51
+     - An E1 channel started 23 to 54 us before its code epoch has a first
+       integration of that length, which drove the loop filters with the
+       gains of a full integration. The first full C/N0 window read about
+       3 dB low.
+     - high
+     - The carrier and code loops do not use a first dump. As for a
+       zero-power dump, both apply bits are clear and the update carries
+       the dump's rates, and the integrators change only by a reseed.
+     - ``top_e1_track`` (channels started at arbitrary points of the code
+       period), ``loop_test``
 
 Ring room rule
 --------------

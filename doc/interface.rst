@@ -865,13 +865,13 @@ Dump record
        code discriminator (signed, scaled as in `Loop engine`_)
    * - 7
      - bits 31:0 carrier rate; 63:32 code rate, as sent in the update (the
-       dump's rate for a loop in firmware mode)
+       dump's rate for a loop in firmware mode and for a zero-power or first dump)
 
 The lock bits, C/N0 and discriminators are the loop engine's results for
 this dump. The generation counts, ``INT_LEN`` and loop modes are those the
 integration ran under. The first bit is set in the record of the integration
 that began at the channel's start sample, which is usually short and is left
-out of the lock detectors and the C/N0 estimate. The rates of a dump are those that drive the advance
+out of the loop filters, the lock detectors and the C/N0 estimate. The rates of a dump are those that drive the advance
 from the integration's last sample: the merged ones if an update merged in
 that slot, and never those loaded by a commit at that boundary.
 

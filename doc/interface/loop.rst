@@ -144,11 +144,16 @@ does, whatever the loop modes. It then leaves all of them cleared:
 * ``pcnt``, ``fcnt`` and the lock flags are not counted
 * the dump does not add to the C/N0 window and does not choose ``wshift``
 
-The discriminators are computed and reported as for any other dump, and the
-carrier and code loops use it in full (its ``FD`` is zero, because
-``hvalid`` is clear). The update therefore carries new rates and zero lock
-flags and C/N0. A first dump of zero power follows the zero-power rule as
-well, which leaves the same state.
+A dump with the first bit set is not used by the carrier and code loops,
+whatever its length. As for a zero-power dump, both apply bits of its update
+are clear and the update carries the dump's own rates, so the channel keeps
+its NCO words. The integrators are not changed except by the reseed that
+the dump's generation counts call for. The discriminators are computed and
+reported as for any other dump. The update therefore carries the dump's
+rates and zero lock flags and C/N0. Loops in firmware mode are not
+affected, because firmware sees the first bit in the record. A first dump
+of zero power follows the zero-power rule as well, which leaves the same
+state.
 
 Zero power
 ~~~~~~~~~~
@@ -311,7 +316,7 @@ Every gain field ``K`` of ``LOOP_CFG0`` to ``LOOP_CFG3`` except
 ``K[15:12]``. A gain applied to a discriminator ``d`` gives the term
 ``g(K, d) = (d x K[11:0]) >>> (K[15:12] + 4)``.
 
-In hardware mode, for a dump that is not zero power:
+In hardware mode, for a dump that is neither zero power nor a first dump:
 
 * ``acc = sat(acc + g(PLL_K3, PD) + g(FLL_K2, FD), -2^39, 2^39 - 1)``
 * ``vel = sat(vel + (acc >>> 8) + g(PLL_K2, PD) + g(FLL_K1, FD), -2^39, 2^39 - 1)``,
@@ -328,8 +333,9 @@ natural frequency ``wf`` with ``a2``, and ``T`` the integration time, the
 gains are ``b3 w0`` (``PLL_K1``), ``a3 w0^2 T`` (``PLL_K2``),
 ``w0^3 T^2`` (``PLL_K3``), ``a2 wf T`` (``FLL_K1``) and ``wf^2 T^2``
 (``FLL_K2``), converted from Hz per cycle of error into the units above.
-In firmware mode, or for a zero-power dump, ``vel`` and ``acc`` are kept and
-the update carries the dump's ``CARR_RATE`` with the apply bit clear.
+In firmware mode, or for a zero-power or first dump, ``vel`` and ``acc``
+are kept (after any reseed) and the update carries the dump's
+``CARR_RATE`` with the apply bit clear.
 
 Code loop
 ~~~~~~~~~
@@ -346,9 +352,9 @@ rate that this update carries:
   apply bit is set
 
 The DLL terms are in code rate units times 2\ :sup:`8`. This is done in
-hardware mode for a dump that is not zero power. In firmware mode, or for a
-zero-power dump, ``cint`` is kept and the update carries the dump's
-``CODE_RATE`` with the apply bit clear.
+hardware mode for a dump that is neither zero power nor a first dump. In firmware mode, or for a
+zero-power or first dump, ``cint`` is kept (after any reseed) and the update
+carries the dump's ``CODE_RATE`` with the apply bit clear.
 
 Update and record
 ~~~~~~~~~~~~~~~~~
@@ -363,7 +369,7 @@ The dump record (see `Dump record`_) carries the dump's sample count,
 channel, saturation flag, generation counts, ``INT_LEN``, loop modes and the
 ten correlations, the update's lock flags, C/N0 and rates, the zero-power
 bit, the first bit and ``PD``, ``FD`` and ``CD``. So the record's rates are
-the dump's rates for a loop in firmware mode or a zero-power dump.
+the dump's rates for a loop in firmware mode or a zero-power or first dump.
 
 Timing and flow
 ~~~~~~~~~~~~~~~

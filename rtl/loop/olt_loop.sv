@@ -374,13 +374,13 @@ module olt_loop
       .state_o           (lock_final)
   );
 
-  // Loop filters
+  // Loop filters, held on a zero-power or first dump
   olt_loop_filter u_filter (
       .clk_i(pipe_clk),
       .rst_ni(rst_ni),
       .flush_i(1'b0),
       .start_i(valid_q[0]),
-      .zero_i(zero_power),
+      .hold_i(zero_power || dump_q.first),
       .carr_reseed_i(carr_reseed),
       .code_reseed_i(code_reseed),
       .dump_i(buffer_rdata),

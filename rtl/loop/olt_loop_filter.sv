@@ -8,7 +8,7 @@ module olt_loop_filter
     input  logic                            rst_ni,
     input  logic                            flush_i,
     input  logic                            start_i,
-    input  logic                            zero_i,
+    input  logic                            hold_i,
     input  logic                            carr_reseed_i,
     input  logic                            code_reseed_i,
     input  olt_dump_t                       dump_i,
@@ -59,11 +59,11 @@ module olt_loop_filter
 
   // Loop active for this dump
   function automatic logic carr_active(input olt_filter_stage_t stage);
-    return (stage.carr_mode == LoopHardware) && !stage.zero;
+    return (stage.carr_mode == LoopHardware) && !stage.hold;
   endfunction
 
   function automatic logic code_active(input olt_filter_stage_t stage);
-    return (stage.code_mode == LoopHardware) && !stage.zero;
+    return (stage.code_mode == LoopHardware) && !stage.hold;
   endfunction
 
   // Evaluate the stages on the gated clock only
@@ -75,7 +75,7 @@ module olt_loop_filter
 
     // Take the dump
     first = '0;
-    first.zero = zero_i;
+    first.hold = hold_i;
     first.carr_reseed = carr_reseed_i;
     first.code_reseed = code_reseed_i;
     stage_d[1] = first;

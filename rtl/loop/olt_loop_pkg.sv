@@ -196,7 +196,7 @@ package olt_loop_pkg;
 
   // Loop filter pipeline context
   typedef struct packed {
-    logic zero;
+    logic hold;
     logic carr_reseed;
     logic code_reseed;
     olt_loop_cfg_t cfg;
