@@ -210,13 +210,6 @@ Tests not run, failing or weak
        NumPy copy of the cascade (``make notch_two_tone``). The limits
        need the sections started apart, and the worst frequency error over
        360 runs of that script was 4.0 kHz against the 5 kHz limit.
-   * - First dump in the loops
-     - The first dump after a start is left out of the lock detectors and
-       the C/N0 window, but the loop filters use it in full with gains for a
-       full integration. E1 channels whose first integration was 23 to
-       54 us long read about 3 dB less C/N0 in their first full window on
-       the model, so ``top_e1_track`` starts its 8 ms channels on their
-       second code period.
    * - Hand-off meeting a start
      - ``top_handoff_go`` runs a hand-off during a stream of ``GO`` writes
        to the same lane, but does not prove that the two met in one cycle.

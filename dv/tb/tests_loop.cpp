@@ -92,7 +92,7 @@ struct E1Group {
 };
 
 const E1Group kE1Groups[4] = {
-    {"4 ms, loops in hardware", 1, false, 0.0},
+    {"4 ms, loops in hardware, started 23 us before an epoch", 1, false, 0.0},
     {"8 ms, loops in hardware", 2, false, 0.0},
     {"4 ms, carrier held 20 Hz low", 1, true, 20.0},
     {"8 ms, carrier held 10 Hz high", 2, true, -10.0},
@@ -100,6 +100,7 @@ const E1Group kE1Groups[4] = {
 constexpr int kE1Sats = 24;
 constexpr double kE1Cn0 = 45.0;
 constexpr int kE1CodeMs = 4;
+constexpr uint64_t kE1ShortFirst = 920;  // 23 us
 
 // E1 with a 4,092-chip memory code at 1.023 MHz and BOC(1,1): dumps of 4 and 8 ms,
 // C/N0 and FD against the generator's truth
@@ -108,7 +109,7 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
   bring_up(harness);
   const uint64_t start = 3000;
 
-  // Satellites with chip 16 to 47 at the start sample, so the first code period is nearly whole
+  // Satellites at seeded points of the code period
   std::vector<int> sats;
   for (int k = 0; k < kE1Sats; k++) {
     SatelliteConfig sat;
@@ -122,14 +123,22 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
     sat.cn0_dbhz = kE1Cn0;
     sat.doppler_hz = -3500.0 + 300.0 * k + double(rng() % 1000) / 10.0;
     sat.carrier_phase_cycles = double(rng() % 1000) / 1000.0;
-    double rate = sat.chip_rate * (1.0 + sat.doppler_hz / olt_model::kCarrierL1) / olt_model::kSampleRate;
-    double phase = 16.0 + double(rng() % 3100) / 100.0 - rate * double(start);
-    sat.code_phase_chips = phase - 4092.0 * std::floor(phase / 4092.0);
+    sat.code_phase_chips = double(rng() % 409200) / 100.0;
     sats.push_back(harness.generator.add_satellite(sat));
     harness.load_memory_code(k, harness.generator.primary_code(sats.back()));
   }
   harness.log.info("%d E1 codes loaded", kE1Sats);
   harness.enable_time_base();
+
+  // Start group 0 on the sample 23 us before each satellite's next code epoch after the common start
+  std::array<uint64_t, kE1Sats> short_start;
+  for (int k = 0; k < kE1Sats; k++) {
+    double rate = harness.generator.chip_rate_hz(sats[k]) / olt_model::kSampleRate;
+    auto phase = harness.generator.code_phase(sats[k], start);
+    double ahead = 4092.0 - rate * double(kE1ShortFirst) - (double(phase.chip) + phase.fraction);
+    ahead -= 4092.0 * std::floor(ahead / 4092.0);
+    short_start[k] = start + uint64_t(std::llround(ahead / rate));
+  }
 
   // BOC(1,1) at +-4 samples (0.1 chip): E - L over E + L is 6 d / (2 - 0.6), about 4.3 per chip
   std::array<Descriptor, 96> desc;
@@ -138,10 +147,11 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
     double t = 1e-3 * kE1CodeMs * group.int_len;
     for (int k = 0; k < kE1Sats; k++) {
       int c = g * kE1Sats + k;
-      desc[c] = harness.generator.descriptor_for(sats[k], start, k);
+      desc[c] = harness.generator.descriptor_for(sats[k], g == 0 ? short_start[k] : start, k);
       desc[c].start.disc_four_quadrant = true;
       desc[c].update.int_len = uint8_t(group.int_len);
-      // The 8 ms channels start on their second code period, so every group dumps first at 4 ms
+      // Start the 8 ms channels in the second code period of an integration, so every first dump
+      // comes within 4 ms and the run stays at 20 ms
       desc[c].start.start_epoch = uint8_t(group.int_len - 1);
       desc[c].update.code_ms = kE1CodeMs;
       desc[c].update.spacing = 4;
@@ -155,11 +165,15 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
     }
   }
   for (int c = 0; c < 4 * kE1Sats; c++) expect_true(harness, harness.go(c), "go refused");
-  harness.log.info("96 channels started for sample %llu, frame now %llu", (unsigned long long)start,
+  harness.log.info("72 channels started for sample %llu and 24 for samples %llu to %llu, frame now %llu",
+                   (unsigned long long)start,
+                   (unsigned long long)*std::min_element(short_start.begin(), short_start.end()),
+                   (unsigned long long)*std::max_element(short_start.begin(), short_start.end()),
                    (unsigned long long)harness.current_frame());
 
-  // The first dump is left out of the lock and C/N0 state, then four of 4 ms or two of 8 ms follow
-  uint64_t end = start + 20 * kFramesPerMs;
+  // The first dump is left out of the loops, then four of 4 ms or two of 8 ms follow. Group 0
+  // dumps first up to 23 us after the others' 4 ms.
+  uint64_t end = start + 20 * kFramesPerMs + kE1ShortFirst;
   for (uint64_t frame = start + 2 * kFramesPerMs; frame < end; frame += 2 * kFramesPerMs) {
     run_to_frame(harness, frame);
     harness.log.info("frame %llu, %llu dump records matched", (unsigned long long)frame,
@@ -192,6 +206,16 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
       const std::vector<DumpRecord>& dumps = harness.matched_dumps[c];
       double truth_hz = harness.generator.carrier_hz(sats[k]);
       int32_t rate_before = desc[c].update.carr_rate;
+
+      // Check that group 0 integrated 23 us first
+      if (g == 0 && !dumps.empty()) {
+        int64_t first_length = int64_t(dumps[0].count + 1 - short_start[k]);
+        if (!dumps[0].first || std::llabs(first_length - int64_t(kE1ShortFirst)) > 2) {
+          harness.log.error("channel %d: first dump of %lld samples, first bit %d, expected %llu samples", c,
+                            (long long)first_length, dumps[0].first, (unsigned long long)kE1ShortFirst);
+        }
+      }
+
       for (size_t n = 0; n < dumps.size(); n++) {
         const DumpRecord& dump = dumps[n];
         int32_t rate_during = n == 0 ? desc[c].update.carr_rate : dumps[n - 1].carr_rate;
@@ -246,6 +270,12 @@ void test_top_e1_track(Harness& harness, const RunOptions& options) {
     if (windows < kE1Sats) harness.log.error("%s: only %d C/N0 windows", group.name, windows);
     if (harmonic_db < low || harmonic_db > high) {
       harness.log.error("%s: C/N0 %.2f dB-Hz outside %.2f to %.2f", group.name, harmonic_db, low, high);
+    }
+
+    // Hold the channels started 23 us before an epoch within 3 dB of truth. One window of four dumps
+    // has a relative deviation of 1 / sqrt(3), over 3 dB, so the limit is applied to the group's mean.
+    if (g == 0 && std::fabs(harmonic_db - kE1Cn0) > 3.0) {
+      harness.log.error("%s: C/N0 %.2f dB-Hz more than 3 dB from %.1f dB-Hz", group.name, harmonic_db, kE1Cn0);
     }
   }
 }
