@@ -185,16 +185,18 @@ Tests not run, failing or weak
        --seed 1``) found 8 of 8 within half a chip and 250 Hz. The
        single-PRN runs were not repeated.
    * - C/N0 under interference
-     - ``top_jammer_cn0`` (seed 1) passes since the blanker follows the
-       specification's rule for ``THRESH`` (896 instead of 768). Its
-       windows read 44.8, 48.2 and 49.1 dB-Hz for 47, 48 and 49 dB-Hz, but
-       the margin is within the estimator's spread. On the model
-       (``make jammer_budget``, front-end section of the design) the dumps
-       lie 1.8 dB below truth. The front end costs 1.1 dB, mostly for
-       blanking 5 % of the samples and for the notch bandwidth, and the
-       correlator with its loops 0.7 dB. One window of 8 dumps spreads by
-       1.6 to 1.7 dB rms, so 21 % of the windows read more than 3 dB low.
-       The specification states no C/N0 accuracy under interference.
+     - ``top_jammer_cn0`` holds the mean of four windows of 8 dumps within
+       3 dB of truth, and passes with seeds 1, 2 and 3, at 1.8 dB below
+       truth in the worst channel. On the model (``make jammer_budget``,
+       front-end section of the design) the dumps lie 1.8 dB below truth.
+       The front end costs 1.1 dB, mostly for blanking 5 % of the samples
+       and for the notch bandwidth, and the correlator with its loops
+       0.7 dB. One window of 8 dumps spreads by 1.6 to 1.7 dB rms, so the
+       mean of four spreads by about 0.85 dB, and a channel can be
+       expected to miss the limit in about 8 % of seeds. Seeds 2 and 3 run
+       in ``make test_long`` only, because each run takes about 16 million
+       cycles. The specification states no C/N0 accuracy under
+       interference.
    * - Correlator loss near zero carrier frequency
      - With the band at zero IF, a channel whose carrier turns less than
        about one cycle per dump does not average the 8-phase carrier

@@ -172,8 +172,8 @@ top-level test, with the stimulus of a test drawn from its seed on two seeds.
 A test whose stimulus is fixed (the seed changes only the noise, the AXI
 ready pattern left at 100 % and the random start state) runs on one seed.
 ``make test_long`` keeps what does not fit the CI budget: the ``acq_cold``
-scenario with eight PRNs, ``top_int_change_ca``, ``top_20ms`` and
-``top_meas_hold``.
+scenario with eight PRNs, ``top_int_change_ca``, ``top_20ms``,
+``top_meas_hold`` and seeds 2 and 3 of ``top_jammer_cn0``.
 ``doc/known_issues.rst`` gives the reason for each. The runner starts the
 make targets first and then the top-level runs in order of their cycle
 limits, longest first, so that the two workers finish close together.
@@ -1413,16 +1413,20 @@ the model, so a pass includes that comparison.
        30.6 dB) with 19,624 blanked. Code error at most 0.004 chip and
        carrier error at most 0.003 cycle at the epoch.
    * - ``top_jammer_cn0``
-     - The ``top_jammer_band1`` scenario and checks, with every completed
-       C/N0 window of each channel also required within 3 dB of the
-       generator's C/N0. The run completes one window per channel.
-     - CI
-     - Pass, seed 1 (4,405,487 cycles). The windows read 44.8, 48.2 and
-       49.1 dB-Hz for 47, 48 and 49 dB-Hz. With ``THRESH`` 768 they read
-       43.9, 45.3 and 47.8 dB-Hz and channel 0 failed. Seed 2 of
-       ``top_jammer_band1`` printed 44.6, 47.2 and 46.4 dB-Hz. About one
-       window in five misses the limit on the model (front-end section of
-       the design).
+     - The ``top_jammer_band1`` scenario and checks, run for one short
+       first dump and 32 counted dumps (four C/N0 windows of 8 dumps) and
+       0.1 ms, with the epoch half a dump before the fourth window ends.
+       Every window's C/N0 is printed, and the mean in dB of each channel's
+       four windows must lie within 3 dB of the generator's C/N0. One
+       window spreads by about 1.7 dB rms, which is too wide for the limit
+       on its own.
+     - CI (seed 1), ``make test_long`` (seeds 2 and 3)
+     - Pass, seeds 1, 2 and 3 (15,942,599, 15,942,596 and 15,942,533
+       cycles). The means read 45.89, 47.35 and 47.58 dB-Hz (seed 1),
+       45.19, 46.61 and 48.16 dB-Hz (seed 2) and 46.55, 47.18 and 47.78
+       dB-Hz (seed 3) for 47, 48 and 49 dB-Hz. The lowest single window
+       read 44.5 dB-Hz. The run takes 92 to 99 s of CPU time per seed,
+       against 23 s for the single window before.
    * - ``top_notch_two_tone``
      - Two CWs 6 dB apart (3 and 1.5 steps) in noise of 1.5 steps on each
        band, at the ends of the two-tone limits: on band 0 the stronger at
@@ -1602,9 +1606,9 @@ Status
 
 The whole CI suite passed in one ``make test COVERAGE=1`` on this
 revision (102 of 102 runs, in the CI run under ``taskset -c 6,7``). The
-results in the table are from that run unless stated. The four tests of
-``make test_long`` passed in one ``make test_long TEST_JOBS=4`` run on the
-same RTL.
+results in the table are from that run unless stated. The four tests that
+``make test_long`` then held passed in one ``make test_long TEST_JOBS=4``
+run on the same RTL.
 
 Failures found against the design are listed below.
 

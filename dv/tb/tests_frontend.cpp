@@ -253,6 +253,7 @@ constexpr uint32_t kBlankHoldoff = 0x14;
 constexpr uint32_t kJammerBlankThresh = 896;
 constexpr uint32_t kAidRatioL5 = 36472;
 constexpr double kCn0Tolerance = 3.0;
+constexpr int kCn0Windows = 4;
 
 double phase_hz(uint32_t phase) { return double(int32_t(phase << 8) >> 8) * 40e6 / 16777216.0; }
 
@@ -314,7 +315,8 @@ void run_notch_response(Harness& harness, const char* path, const char* sections
   if (status != 0) harness.log.error("notch response check failed (exit status %d)", status);
 }
 
-// Two CWs, pulses and three channels on band 1. The C/N0 check against truth is applied only when asked for.
+// Two CWs, pulses and three channels on band 1. The C/N0 check against truth, over four windows, is applied only
+// when asked for.
 void run_jammer_band1(Harness& harness, const RunOptions& options, bool check_cn0) {
   const int band = 1;
   const uint32_t base = 0x300 + 0x100 * band;
@@ -383,10 +385,10 @@ void run_jammer_band1(Harness& harness, const RunOptions& options, bool check_cn
   loop.cn0_window = 8;
   const uint64_t period = kFramesPerMs;
 
-  // End after the first, short dump and one full C/N0 window of counted dumps, with 0.1 ms for the last
-  // update and its record
+  // End after the first, short dump and one full C/N0 window of counted dumps, or four for the C/N0 check,
+  // with 0.1 ms for the last update and its record
   LockWindows windows = lock_windows(loop);
-  const int counted = std::max(windows.phase, windows.code);
+  const int counted = std::max(windows.phase, windows.code * (check_cn0 ? kCn0Windows : 1));
   const uint64_t frames = uint64_t(1 + counted) * period + period / 10;
 
   // Place the epoch half a dump before the window can complete. It then follows at least counted - 1 dumps
@@ -471,6 +473,7 @@ void run_jammer_band1(Harness& harness, const RunOptions& options, bool check_cn
 
     // Code lock from the first full window on, and C/N0 within 3 dB of truth where asked for
     std::string estimates;
+    std::vector<double> window_cn0;
     int last_windows = 0;
     for (size_t i = 0; i < steps.size(); i++) {
       if (steps[i].windows == 0) continue;
@@ -481,17 +484,30 @@ void run_jammer_band1(Harness& harness, const RunOptions& options, bool check_cn
       if (steps[i].windows == last_windows) continue;
       last_windows = steps[i].windows;
       double estimate = dumps[i].cn0 / 256.0;
+      window_cn0.push_back(estimate);
       char text[16];
       std::snprintf(text, sizeof text, " %.1f", estimate);
       estimates += text;
-      if (check_cn0 && std::fabs(estimate - sat.cn0_dbhz) > kCn0Tolerance) {
-        harness.log.error("channel %d: C/N0 %.1f dB-Hz in the window ending at %llu, truth %.1f dB-Hz", k, estimate,
-                          (unsigned long long)dumps[i].count, sat.cn0_dbhz);
-      }
     }
     if (last_windows == 0) harness.log.error("channel %d: no C/N0 window completed", k);
+
+    // Take the mean in dB of the first four windows, because one window of eight dumps spreads by about 1.7 dB
+    double mean_cn0 = NAN;
+    if (check_cn0 && int(window_cn0.size()) >= kCn0Windows) {
+      mean_cn0 = 0;
+      for (int w = 0; w < kCn0Windows; w++) mean_cn0 += window_cn0[w] / kCn0Windows;
+      char text[32];
+      std::snprintf(text, sizeof text, ", mean %.2f", mean_cn0);
+      estimates += text;
+    }
     std::printf("%4d %6.1f %11.4f %9.3f %5s%s\n", k, sat.cn0_dbhz, code_error, carrier_error, lock.c_str(),
                 estimates.c_str());
+    if (check_cn0 && int(window_cn0.size()) < kCn0Windows) {
+      harness.log.error("channel %d: %zu C/N0 windows completed, %d needed", k, window_cn0.size(), kCn0Windows);
+    } else if (check_cn0 && std::fabs(mean_cn0 - sat.cn0_dbhz) > kCn0Tolerance) {
+      harness.log.error("channel %d: mean C/N0 %.2f dB-Hz over %d windows, truth %.1f dB-Hz", k, mean_cn0,
+                        kCn0Windows, sat.cn0_dbhz);
+    }
   }
   std::printf("%llu dump records matched\n", (unsigned long long)harness.dump_matches);
   if (harness.dump_matches < uint64_t(count) * uint64_t(1 + counted)) {
@@ -668,8 +684,8 @@ void register_frontend_tests(std::vector<TestCase>& tests) {
                    "both notch sections on both bands, SciPy response check and frozen state against the model"});
   tests.push_back({"top_jammer_band1", 5500000, test_jammer_band1,
                    "two CWs, pulses and tracking on band 1, both notch sections adapting, against SciPy and the model"});
-  tests.push_back({"top_jammer_cn0", 5500000, test_jammer_cn0,
-                   "band-1 jammer scenario with every C/N0 window within 3 dB of the generator's"});
+  tests.push_back({"top_jammer_cn0", 17500000, test_jammer_cn0,
+                   "band-1 jammer scenario run for four C/N0 windows, their mean within 3 dB of the generator's"});
   tests.push_back({"top_notch_two_tone", 4500000, test_notch_two_tone,
                    "two CWs 6 dB apart on each band, both sections adapting, against SciPy and the model"});
   tests.push_back({"top_strobe_doubled", 2000000, test_strobe_doubled,
