@@ -1181,7 +1181,9 @@ the model, so a pass includes that comparison.
      - Pass, seeds 1 and 2 (8.03 M cycles each). Seed 1 reads 47.20,
        42.30 and 38.81 dB-Hz and seed 2 46.89, 42.44 and 38.33 dB-Hz,
        about 1.2 to 1.7 dB below truth, which is the correlator's
-       quantization loss and the cross-correlation.
+       quantization loss and the cross-correlation. With the loops held on
+       the first dump, seed 1 (8,026,527 cycles) reads 47.18, 42.30 and
+       38.79 dB-Hz. Seed 2 was not run again.
    * - ``regs_upd_time``
      - ``UPD_CTRL`` with ``CODE_MS x INT_LEN`` of 20 accepted and of 21 or
        more refused, ``LOOP_CFG6`` reserved bits, 0x68 to 0x7C refused
