@@ -212,6 +212,16 @@ Tests not run, failing or weak
        NumPy copy of the cascade (``make notch_two_tone``). The limits
        need the sections started apart, and the worst frequency error over
        360 runs of that script was 4.0 kHz against the 5 kHz limit.
+   * - First dump in ``top_e1_track``
+     - The channels started 23 us before an epoch read 43.78 dB-Hz over
+       their first full windows (seed 1). With the model changed back to
+       run the loop filters on a first dump, and the model behind the
+       harness's pins, they read 43.35 dB-Hz, so the 3 dB check also passes
+       without the rule. The loss of about 3 dB that led to the rule was
+       not seen in this configuration. The rule itself is checked by the
+       bit-exact comparison of the dumps. The design without the rule
+       failed it against the present model at the first dump of every
+       channel (``top_jammer_cn0``, seed 1), on the record's rates.
    * - Hand-off meeting a start
      - ``top_handoff_go`` runs a hand-off during a stream of ``GO`` writes
        to the same lane, but does not prove that the two met in one cycle.
