@@ -214,10 +214,10 @@ Tests not run, failing or weak
        360 runs of that script was 4.0 kHz against the 5 kHz limit.
    * - First dump in ``top_e1_track``
      - The channels started 23 us before an epoch read 43.78 dB-Hz over
-       their first full windows (seed 1). With the model changed back to
-       run the loop filters on a first dump, and the model behind the
-       harness's pins, they read 43.35 dB-Hz, so the 3 dB check also passes
-       without the rule. The loss of about 3 dB that led to the rule was
+       their first full windows (``make test T=top_e1_track SEED=1``). A
+       copy of the model changed back to run the loop filters on a first
+       dump, built behind the harness's pins (``make sim_model``), read
+       43.35 dB-Hz, so the 3 dB check also passes without the rule. The loss of about 3 dB that led to the rule was
        not seen in this configuration. The rule itself is checked by the
        bit-exact comparison of the dumps. The design without the rule
        failed it against the present model at the first dump of every
