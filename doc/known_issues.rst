@@ -202,16 +202,18 @@ Tests not run, failing or weak
        --seed 1``) found 8 of 8 within half a chip and 250 Hz. The
        single-PRN runs were not repeated.
    * - C/N0 under interference
-     - ``top_jammer_cn0`` (seed 1) passes since the blanker follows the
-       specification's rule for ``THRESH`` (896 instead of 768). Its
-       windows read 44.8, 48.2 and 49.1 dB-Hz for 47, 48 and 49 dB-Hz, but
-       the margin is within the estimator's spread. On the model
-       (``make jammer_budget``, front-end section of the design) the dumps
-       lie 1.8 dB below truth. The front end costs 1.1 dB, mostly for
-       blanking 5 % of the samples and for the notch bandwidth, and the
-       correlator with its loops 0.7 dB. One window of 8 dumps spreads by
-       1.6 to 1.7 dB rms, so 21 % of the windows read more than 3 dB low.
-       The specification states no C/N0 accuracy under interference.
+     - ``top_jammer_cn0`` holds the mean of four windows of 8 dumps within
+       3 dB of truth, and passes with seeds 1, 2 and 3, at 1.8 dB below
+       truth in the worst channel. On the model (``make jammer_budget``,
+       front-end section of the design) the dumps lie 1.8 dB below truth.
+       The front end costs 1.1 dB, mostly for blanking 5 % of the samples
+       and for the notch bandwidth, and the correlator with its loops
+       0.7 dB. One window of 8 dumps spreads by 1.6 to 1.7 dB rms, so the
+       mean of four spreads by about 0.85 dB, and a channel can be
+       expected to miss the limit in about 8 % of seeds. Seeds 2 and 3 run
+       in ``make test_long`` only, because each run takes about 16 million
+       cycles. The specification states no C/N0 accuracy under
+       interference.
    * - Correlator loss near zero carrier frequency
      - With the band at zero IF, a channel whose carrier turns less than
        about one cycle per dump does not average the 8-phase carrier
@@ -246,13 +248,16 @@ Tests not run, failing or weak
        NumPy copy of the cascade (``make notch_two_tone``). The limits
        need the sections started apart, and the worst frequency error over
        360 runs of that script was 4.0 kHz against the 5 kHz limit.
-   * - First dump in the loops
-     - The first dump after a start is left out of the lock detectors and
-       the C/N0 window, but the loop filters use it in full with gains for a
-       full integration. E1 channels whose first integration was 23 to
-       54 us long read about 3 dB less C/N0 in their first full window on
-       the model, so ``top_e1_track`` starts its 8 ms channels on their
-       second code period.
+   * - First dump in ``top_e1_track``
+     - The channels started 23 us before an epoch read 43.78 dB-Hz over
+       their first full windows (``make test T=top_e1_track SEED=1``). A
+       copy of the model changed back to run the loop filters on a first
+       dump, built behind the harness's pins (``make sim_model``), read
+       43.35 dB-Hz, so the 3 dB check also passes without the rule. The loss of about 3 dB that led to the rule was
+       not seen in this configuration. The rule itself is checked by the
+       bit-exact comparison of the dumps. The design without the rule
+       failed it against the present model at the first dump of every
+       channel (``top_jammer_cn0``, seed 1), on the record's rates.
    * - Hand-off meeting a start
      - ``top_handoff_go`` runs a hand-off during a stream of ``GO`` writes
        to the same lane, but does not prove that the two met in one cycle.
