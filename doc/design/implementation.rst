@@ -521,10 +521,22 @@ Partitions
 The partitions are chosen so that every cell lies in exactly one layout. A
 parent that is not laid out contains only instances, wiring and
 assertions, so its cells are those of its children. ``olt_ctx`` is such a
-wrapper around its lanes and ``olt_ctx_shared``, and both are laid out from
-``rtl/olt_ctx.f`` (``OLT_FILELIST_<unit>`` in ``syn/pnr/config.mk``).
-``olt_top`` is a wrapper as well: the reset synchronizer is placed in
-``olt_time`` and the idle AXI4 read channels are tied off in ``olt_dma``.
+wrapper around its lanes and ``olt_ctx_shared``, and ``olt_lane`` around its
+context banks (``olt_lane_ctx``) and its datapath (``olt_lane_core``),
+because a whole lane is 73,833 cells in the flow's synthesis. All of them
+are laid out from ``rtl/olt_ctx.f`` (``OLT_FILELIST_<unit>`` in
+``syn/pnr/config.mk``). ``olt_top`` is a wrapper as well: the reset
+synchronizer is placed in ``olt_time`` and the idle AXI4 read channels are
+tied off in ``olt_dma``.
+
+No gated clock crosses a partition boundary. A partition whose flops sit
+behind a clock gate holds its own gate, and partitions that share an enable
+each gate ``clk_i`` with it. ``olt_lane_ctx`` and ``olt_lane_core`` both
+gate the lane clock from the enable of ``olt_lane_read``, so the two gated
+clocks are identical in every cycle. A first layout of ``olt_lane_core``
+with the gated clock as an output port showed why: clock tree synthesis
+balanced the port as a sink, inserted 647 delay buffers and built a tree
+of up to 11 ns.
 
 .. list-table:: Partitions of the tracking engine and the top
    :header-rows: 1
@@ -534,15 +546,26 @@ wrapper around its lanes and ``olt_ctx_shared``, and both are laid out from
      - Parent
      - Cells
      - Note
-   * - ``olt_lane``
-     - ``olt_ctx``
-     - 73,833
-     - Eight instances, laid out once. Above the limit of 60,000 cells
+   * - ``olt_lane_ctx``
+     - ``olt_lane``
+     - 52,557
+     - Context banks of twelve slots in flops, 10,790 flops, no macro.
+       Eight instances, laid out once
+   * - ``olt_lane_core``
+     - ``olt_lane``
+     - 18,526
+     - Read stage, code generator, correlator, start control and dump
+       output, with four ``fakeregfile_32x46`` macros. 5,667 port bits, so
+       its core is laid out at 12 % utilization
    * - ``olt_ctx_shared``, ``Lanes = 1``
      - ``olt_ctx``
      - 22,907
      - Shadow descriptors, fetch, dump queue, measurement latch, registers
        and flags, hand-off, merge monitor, frame line and soft reset
+   * - ``olt_lane``
+     - ``olt_ctx``
+     - none of its own
+     - Wrapper, not laid out
    * - ``olt_ctx``
      - ``olt_top``
      - none of its own
@@ -556,14 +579,11 @@ The cells are those of the flow's synthesis step alone, run with ``make -f
 $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk OLT_UNIT=<unit>
 synth``, and count each macro as one cell. ``olt_ctx_shared`` has 4,790
 flops and six ``fakeram7_64x256`` macros in 12,403 um\ :sup:`2`, and its
-synthesis took 6.1 minutes and 0.23 GB. ``olt_lane`` has 15,286 flops and
-four ``fakeregfile_32x46`` macros in 11,047 um\ :sup:`2`, and its synthesis
-took 6.1 minutes and 0.30 GB. Both times are wall times on a shared
-machine, and the memory is the peak of Yosys. Note that the flow's
-synthesis gives a lane about 16,600 cells more than ``make synth`` (57,118
-to 57,226 cells per lane). For the two wrappers, Yosys read the design at
-``Lanes = 1`` and ``Cells = 64`` and ran ``proc`` and ``opt_clean``, after
-which ``olt_top`` and ``olt_ctx`` contained only their submodule
+synthesis took 6.1 minutes and 0.23 GB on a shared machine. Note that the
+flow's synthesis gives a lane about 16,600 cells more than ``make synth``
+(57,118 to 57,226 cells per lane). For the wrappers, Yosys read the design
+at ``Lanes = 1`` and ``Cells = 64`` and ran ``proc`` and ``opt_clean``,
+after which ``olt_top`` and ``olt_ctx`` contained only their submodule
 instances. At a reduced ``Lanes``, ``olt_top`` ties the code ports of the
 absent lanes to zero, which synthesis maps to tie cells.
 
