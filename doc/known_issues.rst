@@ -56,9 +56,6 @@ Missed targets and sizes
        that one layout gets on this machine beside other work. The repair
        sees one corner's port latency at both corners, and sign-off takes
        the mean insertion delay without the spread of the tree.
-   * - Size of ``olt_lane``
-     - One lane is 73,833 cells in the flow's synthesis step, above the
-       limit of 60,000 cells for one layout. It has not been split.
    * - Gate-level simulation
      - ``make gates_reduced`` synthesizes the whole ``olt_top`` at
        ``Lanes = 1`` and ``Cells = 64`` as one netlist (297,052 cells), in
