@@ -3,6 +3,11 @@
 // Package constants are shared with software and the testbench, not all are used in RTL
 lint_off -rule UNUSEDPARAM -file "*olt_pkg.sv"
 
+// Each layout partition of the acquisition engine uses part of its package, and the types sized
+// by the cell count sit in a class of that package
+lint_off -rule UNUSEDPARAM -file "*rtl/acq/olt_acq_pkg.sv"
+lint_off -rule DECLFILENAME -file "*rtl/acq/olt_acq_pkg.sv" -match "*CLASS name: 'olt_acq_types'*"
+
 // Assertions sample the reset in disable iff, which is not a second flop reset
 lint_off -rule SYNCASYNCNET
 

@@ -7,7 +7,7 @@ SYN_PERIOD_PS ?= 2083
 SYN_PARAMS    ?=
 SYN_DEFINES   ?=
 SYN_KEEP      ?= olt_regs olt_time olt_dfe olt_codemem olt_ctx olt_lane olt_loop olt_dma \
-                 olt_acq olt_acqbuf olt_peak
+                 olt_acq olt_acqbuf olt_peak olt_acq_cells olt_acq_control
 SYN_FLOP_ARRAYS ?= ^olt_(bank_ram|acq_array)[$$]|[.]u_lane[.]
 SYN_MEMORY_MAX_BITS ?= 4096
 SYN_MAX_FANOUT ?= 16

@@ -4,19 +4,20 @@ module olt_acq_array
   import olt_pkg::*;
   import olt_acq_pkg::*;
 #(
-    parameter int unsigned Cells = NumCells,
-    parameter type tag_t = logic,
-    parameter type item_t = logic,
-    parameter type drain_t = logic
+    parameter int unsigned Cells = NumCells
 ) (
-    input  logic   clk_i,
-    input  logic   rst_ni,
-    input  item_t  item_i,
-    output drain_t drain_o,
-    output logic   idle_o
+    input logic clk_i,
+    input logic rst_ni,
+    input olt_acq_types#(Cells)::item_t item_i,
+    output olt_acq_types#(Cells)::drain_t drain_o,
+    output logic idle_o
 );
 
   `include "olt_assert.svh"
+
+  typedef olt_acq_types#(Cells)::tag_t tag_t;
+  typedef olt_acq_types#(Cells)::item_t item_t;
+  typedef olt_acq_types#(Cells)::drain_t drain_t;
 
   typedef struct packed {
     logic valid;

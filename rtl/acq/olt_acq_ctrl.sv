@@ -4,8 +4,7 @@ module olt_acq_ctrl
   import olt_pkg::*;
   import olt_acq_pkg::*;
 #(
-    parameter int unsigned Cells = NumCells,
-    parameter type issue_t = logic
+    parameter int unsigned Cells = NumCells
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,10 +37,10 @@ module olt_acq_ctrl
     output logic                     rep_ready_o,
 
     // Replay path and cell array
-    output issue_t issue_o,
-    output logic   array_run_o,
-    input  logic   replay_idle_i,
-    input  logic   array_idle_i,
+    output olt_acq_types#(Cells)::issue_t issue_o,
+    output logic array_run_o,
+    input logic replay_idle_i,
+    input logic array_idle_i,
 
     // Peak logic
     output olt_acq_peak_cmd_e                     peak_cmd_o,

@@ -171,6 +171,59 @@ package olt_acq_pkg;
     logic run;
   } olt_acq_result_t;
 
+  // Types whose widths follow from the cell count, for every unit of the engine to share
+  virtual class olt_acq_types #(
+      parameter int unsigned Cells = NumCells
+  );
+    localparam int unsigned CellWidth = $clog2(Cells);
+    localparam int unsigned PassWidth = HalfChipWidth - CellWidth;
+    localparam int unsigned DrainIndexWidth = CellWidth - $clog2(NumDrains);
+
+    // Labels of a coherent period, carried to the drain
+    typedef struct packed {
+      logic [PassWidth-1:0] pass;
+      logic [BinWidth-1:0] bin;
+      logic signed [FreqWidth-1:0] freq;
+      logic first;
+      logic final_period;
+      logic refine;
+      logic [CountWidth-1:0] cap_count;
+      logic [FracWidth-1:0] cap_frac;
+    } tag_t;
+
+    // Replay issue towards the wipe-off stage
+    typedef struct packed {
+      logic valid;
+      logic shift;
+      logic clear;
+      logic last;
+      logic rep;
+      logic [1:0] select;
+      logic [2:0] phase;
+      tag_t tag;
+    } issue_t;
+
+    // Replayed sample on its way to the cells
+    typedef struct packed {
+      logic valid;
+      logic shift;
+      logic clear;
+      logic last;
+      logic rep;
+      logic signed [WipeWidth-1:0] zi;
+      logic signed [WipeWidth-1:0] zq;
+      tag_t tag;
+    } item_t;
+
+    // Drain output towards the peak logic
+    typedef struct packed {
+      logic valid;
+      logic [DrainIndexWidth-1:0] index;
+      logic [NumDrains-1:0][NcohWidth-1:0] value;
+      tag_t tag;
+    } drain_t;
+  endclass
+
   // LFSR step and output, as in the tracking channels
   function automatic logic [LfsrWidth-1:0] lfsr_step(input logic [LfsrWidth-1:0] state,
                                                      input logic [LfsrWidth-1:0] taps,

@@ -4,18 +4,20 @@ module olt_acq_replay
   import olt_pkg::*;
   import olt_acq_pkg::*;
 #(
-    parameter type issue_t = logic,
-    parameter type item_t  = logic
+    parameter int unsigned Cells = NumCells
 ) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  issue_t        issue_i,
-    input  logic   [31:0] rd_data_i,
-    output item_t         item_o,
-    output logic          idle_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  olt_acq_types#(Cells)::issue_t        issue_i,
+    input  logic                          [31:0] rd_data_i,
+    output olt_acq_types#(Cells)::item_t         item_o,
+    output logic                                 idle_o
 );
 
   `include "olt_assert.svh"
+
+  typedef olt_acq_types#(Cells)::issue_t issue_t;
+  typedef olt_acq_types#(Cells)::item_t item_t;
 
   // Carrier table, twice cos and sin of (p + 0.5) x 45 degrees
   function automatic logic signed [2:0] table_cos(input logic [2:0] p);

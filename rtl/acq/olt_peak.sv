@@ -4,9 +4,7 @@ module olt_peak
   import olt_pkg::*;
   import olt_acq_pkg::*;
 #(
-    parameter int unsigned Cells = NumCells,
-    parameter type tag_t = logic,
-    parameter type drain_t = logic
+    parameter int unsigned Cells = NumCells
 ) (
     input logic         clk_i,
     input logic         rst_ni,
@@ -15,7 +13,7 @@ module olt_peak
     input olt_acq_cfg_t cfg_i,
 
     // Drain from the cells
-    input drain_t drain_i,
+    input olt_acq_types#(Cells)::drain_t drain_i,
 
     // Sequencer
     input  olt_acq_peak_cmd_e                     cmd_i,
@@ -41,6 +39,9 @@ module olt_peak
 );
 
   `include "olt_assert.svh"
+
+  typedef olt_acq_types#(Cells)::tag_t tag_t;
+  typedef olt_acq_types#(Cells)::drain_t drain_t;
 
   typedef enum logic [3:0] {
     PkIdle,
