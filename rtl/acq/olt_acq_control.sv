@@ -84,6 +84,7 @@ module olt_acq_control
 
   // Registers
   logic done;
+  logic cfg_write;
   logic [31:0] cycles;
 
   olt_acq_csr u_csr (
@@ -93,6 +94,7 @@ module olt_acq_control
       .csr_rsp_o   (csr_rsp_o),
       .cfg_o       (cfg_o),
       .start_o     (start_o),
+      .write_o     (cfg_write),
       .busy_i      (busy_o),
       .done_i      (done),
       .refused_i   (refused_o),
@@ -171,15 +173,15 @@ module olt_acq_control
       .win_freq_i      (win_freq_i)
   );
 
-  // Wake the peak logic through a search, while the array runs, and in the cycle after a
-  // register write, because the peak logic keeps registered copies of the configuration
+  // Wake the peak logic through a search, while the array runs, and in the cycle after the
+  // configuration takes a write, because the peak logic keeps registered copies of it
   logic csr_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       csr_write_q <= 1'b0;
     end else begin
-      csr_write_q <= csr_req_i.valid && csr_req_i.write;
+      csr_write_q <= cfg_write;
     end
   end
 

@@ -14,6 +14,7 @@ module olt_acq_csr
     // Engine
     output olt_acq_cfg_t                       cfg_o,
     output logic                               start_o,
+    output logic                               write_o,
     input  logic                               busy_i,
     input  logic                               done_i,
     input  logic                               refused_i,
@@ -170,77 +171,97 @@ olt_acq_cfg_t cfg_q;
       (csr_req_i.write && busy_i && (offset != RegCmd)) ||
       (csr_req_i.write && (offset == RegHoUpd) && !ho_upd_allowed);
 
+  // Hold an accepted write for a cycle. The configuration takes it from these flops, so that
+  // the APB decode in front of the port does not fan out to every configuration register.
+  logic write_q;
+  logic [7:0] write_offset_q;
+  logic [31:0] write_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+      write_offset_q <= '0;
+      write_data_q <= '0;
+    end else begin
+      write_q <= is_write && !refuse;
+      if (csr_req_i.valid) begin
+        write_offset_q <= offset;
+        write_data_q   <= wdata;
+      end
+    end
+  end
+
   // Register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= '0;
       cfg_q.shift <= ShiftReset;
-    end else if (is_write && !refuse) begin
-      case (offset)
+    end else if (write_q) begin
+      case (write_offset_q)
         RegCfg: begin
-          cfg_q.band <= wdata[0];
-          cfg_q.code_src <= olt_code_src_e'(wdata[1]);
-          cfg_q.boc <= wdata[2];
-          cfg_q.ho_en <= wdata[3];
-          cfg_q.shift <= wdata[6:4];
-          cfg_q.mem_slot <= wdata[13:8];
+          cfg_q.band <= write_data_q[0];
+          cfg_q.code_src <= olt_code_src_e'(write_data_q[1]);
+          cfg_q.boc <= write_data_q[2];
+          cfg_q.ho_en <= write_data_q[3];
+          cfg_q.shift <= write_data_q[6:4];
+          cfg_q.mem_slot <= write_data_q[13:8];
         end
-        RegCodeLen: cfg_q.code_len <= wdata[13:0];
+        RegCodeLen: cfg_q.code_len <= write_data_q[13:0];
         RegLfsr1Taps: begin
-          cfg_q.lfsr[0].taps   <= wdata[13:0];
-          cfg_q.lfsr[0].stages <= wdata[19:16];
+          cfg_q.lfsr[0].taps   <= write_data_q[13:0];
+          cfg_q.lfsr[0].stages <= write_data_q[19:16];
         end
         RegLfsr1Init: begin
-          cfg_q.lfsr[0].init <= wdata[13:0];
-          cfg_q.lfsr[0].reset_chip <= wdata[29:16];
+          cfg_q.lfsr[0].init <= write_data_q[13:0];
+          cfg_q.lfsr[0].reset_chip <= write_data_q[29:16];
         end
         RegLfsr2Taps: begin
-          cfg_q.lfsr[1].taps   <= wdata[13:0];
-          cfg_q.lfsr[1].stages <= wdata[19:16];
+          cfg_q.lfsr[1].taps   <= write_data_q[13:0];
+          cfg_q.lfsr[1].stages <= write_data_q[19:16];
         end
         RegLfsr2Init: begin
-          cfg_q.lfsr[1].init <= wdata[13:0];
-          cfg_q.lfsr[1].reset_chip <= wdata[29:16];
+          cfg_q.lfsr[1].init <= write_data_q[13:0];
+          cfg_q.lfsr[1].reset_chip <= write_data_q[29:16];
         end
-        RegPrewipeRate: cfg_q.prewipe_rate <= wdata;
-        RegResampleRate: cfg_q.resample_rate <= wdata;
-        RegBinCentre: cfg_q.bin_centre <= wdata;
-        RegBinStep: cfg_q.bin_step <= wdata;
+        RegPrewipeRate: cfg_q.prewipe_rate <= write_data_q;
+        RegResampleRate: cfg_q.resample_rate <= write_data_q;
+        RegBinCentre: cfg_q.bin_centre <= write_data_q;
+        RegBinStep: cfg_q.bin_step <= write_data_q;
         RegDwell: begin
-          cfg_q.num_bins <= wdata[7:0];
-          cfg_q.coh_len <= wdata[11:8];
-          cfg_q.ncoh <= wdata[20:16];
+          cfg_q.num_bins <= write_data_q[7:0];
+          cfg_q.coh_len <= write_data_q[11:8];
+          cfg_q.ncoh <= write_data_q[20:16];
         end
         RegDetect: begin
-          cfg_q.thresh <= wdata[15:0];
-          cfg_q.excl   <= wdata[22:16];
+          cfg_q.thresh <= write_data_q[15:0];
+          cfg_q.excl   <= write_data_q[22:16];
         end
         RegHoSignal: begin
-          cfg_q.ho_disc <= olt_disc_e'(wdata[0]);
-          cfg_q.ho_sec_len <= wdata[14:4];
-          cfg_q.ho_sec_slot <= wdata[20:16];
+          cfg_q.ho_disc <= olt_disc_e'(write_data_q[0]);
+          cfg_q.ho_sec_len <= write_data_q[14:4];
+          cfg_q.ho_sec_slot <= write_data_q[20:16];
         end
         RegHoUpd: begin
-          cfg_q.ho_int_len <= wdata[12:8];
-          cfg_q.ho_spacing <= wdata[21:16];
-          cfg_q.ho_carr_mode <= olt_loop_mode_e'(wdata[24]);
-          cfg_q.ho_code_mode <= olt_loop_mode_e'(wdata[25]);
-          cfg_q.ho_loop_cfg.code_ms <= wdata[31:27];
+          cfg_q.ho_int_len <= write_data_q[12:8];
+          cfg_q.ho_spacing <= write_data_q[21:16];
+          cfg_q.ho_carr_mode <= olt_loop_mode_e'(write_data_q[24]);
+          cfg_q.ho_code_mode <= olt_loop_mode_e'(write_data_q[25]);
+          cfg_q.ho_loop_cfg.code_ms <= write_data_q[31:27];
         end
-        RegHoCarrRate: cfg_q.ho_carr_rate <= wdata;
-        RegHoCarrStep: cfg_q.ho_carr_step <= wdata;
-        RegHoCodeRate: cfg_q.ho_code_rate <= wdata;
-        RegHoCodeStep: cfg_q.ho_code_step <= wdata;
-        RegHoLoopCfg0: {cfg_q.ho_loop_cfg.pll_k2, cfg_q.ho_loop_cfg.pll_k1} <= wdata;
-        RegHoLoopCfg1: {cfg_q.ho_loop_cfg.fll_k1, cfg_q.ho_loop_cfg.pll_k3} <= wdata;
-        RegHoLoopCfg2: {cfg_q.ho_loop_cfg.dll_k1, cfg_q.ho_loop_cfg.fll_k2} <= wdata;
-        RegHoLoopCfg3: {cfg_q.ho_loop_cfg.aid_ratio, cfg_q.ho_loop_cfg.dll_k2} <= wdata;
-        RegHoLoopCfg4: {cfg_q.ho_loop_cfg.cn0_on, cfg_q.ho_loop_cfg.pli_thresh} <= wdata;
+        RegHoCarrRate: cfg_q.ho_carr_rate <= write_data_q;
+        RegHoCarrStep: cfg_q.ho_carr_step <= write_data_q;
+        RegHoCodeRate: cfg_q.ho_code_rate <= write_data_q;
+        RegHoCodeStep: cfg_q.ho_code_step <= write_data_q;
+        RegHoLoopCfg0: {cfg_q.ho_loop_cfg.pll_k2, cfg_q.ho_loop_cfg.pll_k1} <= write_data_q;
+        RegHoLoopCfg1: {cfg_q.ho_loop_cfg.fll_k1, cfg_q.ho_loop_cfg.pll_k3} <= write_data_q;
+        RegHoLoopCfg2: {cfg_q.ho_loop_cfg.dll_k1, cfg_q.ho_loop_cfg.fll_k2} <= write_data_q;
+        RegHoLoopCfg3: {cfg_q.ho_loop_cfg.aid_ratio, cfg_q.ho_loop_cfg.dll_k2} <= write_data_q;
+        RegHoLoopCfg4: {cfg_q.ho_loop_cfg.cn0_on, cfg_q.ho_loop_cfg.pli_thresh} <= write_data_q;
         RegHoLoopCfg5: begin
           {cfg_q.ho_loop_cfg.lock_count, cfg_q.ho_loop_cfg.cn0_window,
-           cfg_q.ho_loop_cfg.cn0_off} <= wdata;
+           cfg_q.ho_loop_cfg.cn0_off} <= write_data_q;
         end
-        RegHoLoopCfg6: cfg_q.ho_loop_cfg.fli_thresh <= wdata[15:0];
+        RegHoLoopCfg6: cfg_q.ho_loop_cfg.fli_thresh <= write_data_q[15:0];
         default: ;
       endcase
     end
@@ -297,6 +318,7 @@ olt_acq_cfg_t cfg_q;
   assign csr_rsp_o.rdata = rdata_q;
   assign cfg_o = cfg_q;
   assign start_o = start_q;
+  assign write_o = write_q;
 
   assign unused_peak_valid = read_peak.valid;
 
