@@ -38,6 +38,8 @@ Missed targets and sizes
        * ``olt_acq`` at ``Cells = 64``: the first attempt stopped in the
          repair after global routing at -93.3 ps of setup. The second was
          stopped in global placement to free memory for the smaller units.
+         The engine is now split into four partitions, each below 60,000
+         cells in the flow's synthesis, and none of them has been laid out.
        * ``olt_ctx`` at ``Lanes = 1``: one attempt, stopped by the memory
          limit in the placement repair.
 

@@ -1,13 +1,47 @@
 Acquisition engine
 ------------------
 
-The acquisition engine (``olt_acq``) holds the capture buffer
-(``olt_acqbuf``), the sequencer (``olt_acq_ctrl``), the replay wipe-off
-(``olt_acq_replay``), the replica generator (``olt_acq_replica``), the
-1,024-cell array (``olt_acq_array``), the peak logic (``olt_peak``) with its
-hand-off unit (``olt_peak_handoff``) and the register file
-(``olt_acq_csr``). Its types and constants are in
-``rtl/acq/olt_acq_pkg.sv`` and its file list is ``rtl/olt_acq.f``.
+The acquisition engine (``olt_acq``) contains only the instances and wiring
+of four units, and each of them is laid out on its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Contains
+   * - ``olt_acq_control``
+     - The register file (``olt_acq_csr``), the sequencer (``olt_acq_ctrl``),
+       the replica generator (``olt_acq_replica``), the soft-reset hold, the
+       peak wake and the interrupt events
+   * - ``olt_acqbuf``
+     - The capture buffer and its snapshot banks
+   * - ``olt_acq_cells``
+     - The replay wipe-off (``olt_acq_replay``), the 1,024-cell array
+       (``olt_acq_array``) with its four magnitude pipelines, and the clock
+       gate of both
+   * - ``olt_peak``
+     - The peak logic and its hand-off unit (``olt_peak_handoff``)
+
+The types and constants are in ``rtl/acq/olt_acq_pkg.sv``. The types whose
+widths follow from the cell count (the period tag, the replay issue, the
+replayed item and the drain output) are typedefs of the parameterized class
+``olt_acq_types``, so every unit takes ``Cells`` as its only parameter and
+elaborates as a top of its own. The file list is ``rtl/olt_acq.f``.
+
+Register file
+~~~~~~~~~~~~~
+
+``olt_acq_csr`` registers its response in the cycle in which a request
+arrives, and the start pulse, the status bits and the refusal of a write
+while ``BUSY`` is set are decided in that cycle. An accepted write is held
+for one cycle in a write flag with its offset and data, and the
+configuration takes it from these flops in the next cycle. The decode of the
+request therefore drives a few flops, not the enables of every
+configuration register. This was the worst path after global routing of the
+first layout of ``olt_acq`` (see the implementation notes). The write still
+lands before the transfer completes, so the next transfer and every search
+see the new value, and the timing at the ports is unchanged.
 
 Capture buffer
 ~~~~~~~~~~~~~~
@@ -279,10 +313,10 @@ their own, which are closed between searches.
    * - ``u_peak.peak_clk``
      - All of ``olt_peak``: candidate lists, noise-floor sum, refinement,
        reciprocal and threshold arithmetic, results, hand-off unit
-     - ``olt_acq`` wakes it (a search, the array clock running, or the cycle
-       after a register write), a command, a soft reset, a hand-off or an
-       answer pulse is under way, and for 15 cycles after all of these,
-       including the 15 cycles after reset
+     - ``olt_acq_control`` wakes it (a search, the array clock running, or
+       the cycle after the configuration takes a write), a command, a soft
+       reset, a hand-off or an answer pulse is under way, and for 15 cycles
+       after all of these, including the 15 cycles after reset
    * - ``u_acqbuf.snap_clk``
      - Snapshot banks, their enables and row copies, read select and the
        read word register
@@ -293,7 +327,7 @@ Every enable term is taken from the cycle in which the gated register is
 due to change, so the gates add no cycle to the search time or to the
 hand-off. The peak logic keeps registered copies of the configuration
 (``2L``, the cell count and the hand-off rates), so it is woken in the cycle
-after every write to the acquisition registers. The resampler, the capture
+after the configuration takes a register write. The resampler, the capture
 gate and the capture writer stay on the free-running clock, because they
 follow the live frames all the time, and the registers read the peak
 results from their flops while the clock is stopped. Each unit asserts on

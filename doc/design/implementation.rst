@@ -28,7 +28,8 @@ Without arguments it synthesizes ``olt_top`` from ``rtl/olt.f`` into
 3. The units in ``SYN_KEEP`` keep their boundaries and everything inside a
    unit is flattened. The default keeps ``olt_regs``, ``olt_time``, both
    ``olt_dfe``, ``olt_codemem``, ``olt_ctx`` and its eight ``olt_lane``,
-   ``olt_loop``, ``olt_dma``, ``olt_acq``, ``olt_acqbuf`` and ``olt_peak``.
+   ``olt_loop``, ``olt_dma``, ``olt_acq``, ``olt_acqbuf``, ``olt_peak``,
+   ``olt_acq_cells`` and ``olt_acq_control``.
 4. ``synth`` builds adders as Sklansky prefix trees, ``dfflibmap`` maps the
    flops onto the SEQ library, and ABC maps the logic (see below).
 5. OpenROAD reads the netlist with the cell and macro LEF and Liberty files,
@@ -509,9 +510,10 @@ default). The flow's log is ``$(PNR_OUT)/<unit>.log`` and its reports are in
 ``$(PNR_OUT)/reports/asap7/<unit>/base``.
 
 The units above 40,000 cells (``olt_ctx`` with its lanes, ``olt_loop`` and
-``olt_acq``) are not in the default list. ``olt_ctx`` and ``olt_acq`` are
-laid out at a reduced size of the same RTL (see `Reduced sizes`_ below), and
-``olt_loop`` has no reduced-size configuration.
+``olt_acq``) are not in the default list. ``olt_ctx`` is laid out at a
+reduced size of the same RTL (see `Reduced sizes`_ below), ``olt_acq`` as
+four partitions, three of them at a reduced size (see `Acquisition
+partitions`_ below), and ``olt_loop`` has no reduced-size configuration.
 
 Port timing in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -739,13 +741,13 @@ Known weaknesses of the method:
 Reduced sizes
 ^^^^^^^^^^^^^
 
-``olt_ctx`` and ``olt_acq`` are laid out at a reduced size of the same RTL.
-The sizes are top-level parameters, set per unit in ``syn/pnr/config.mk``
+``olt_ctx`` and the partitions of ``olt_acq`` are laid out at a reduced size
+of the same RTL. The sizes are top-level parameters, set per unit in ``syn/pnr/config.mk``
 (``OLT_TOP_PARAMS_<unit>``) and handed to the slang front end as ``-G``
 options through the flow's ``VERILOG_TOP_PARAMS``. You start one unit at a
 time with::
 
-   make pnr PNR_UNITS=olt_acq PNR_OUT=build/pnr PNR_CORES=3
+   make pnr PNR_UNITS=olt_ctx PNR_OUT=build/pnr PNR_CORES=3
 
 .. list-table:: Sizes of the layout
    :header-rows: 1
@@ -754,7 +756,7 @@ time with::
    * - Unit
      - Size
      - Reason
-   * - ``olt_acq``
+   * - ``olt_acq`` partitions
      - ``Cells = 64``
      - The smallest array that keeps all four drain pipelines with their
        sums and whole broadcast groups of 16 cells. The broadcast tree has
@@ -768,7 +770,8 @@ time with::
        so the turn between the banks is not laid out. Two lanes keep both
        banks, at about 57,000 more cells.
 
-The flow's synthesis gives the following sizes. For ``olt_ctx`` only the
+The flow's synthesis gives the following sizes, for ``olt_acq`` as one
+unit before it was split. For ``olt_ctx`` only the
 synthesis step of the flow was run, with the same configuration. Cells count
 the macros, one cell each.
 
@@ -864,6 +867,108 @@ time does not apply. The two tests with several captures a dwell
 files hold the captures of two passes, and at 64 cells both the bench and
 the model run out of samples. A reduced ``olt_ctx`` is linted and elaborated
 but not simulated.
+
+Acquisition partitions
+^^^^^^^^^^^^^^^^^^^^^^
+
+``olt_acq`` is not laid out as one unit. It contains only the instances and
+wiring of four partitions, and each of them is a layout of its own, read
+from ``rtl/olt_acq.f`` (``OLT_FILELIST_<unit>`` in ``syn/pnr/config.mk``).
+Three of them take ``Cells = 64``, and ``olt_acqbuf`` places its macros by
+script. You start one with::
+
+   make pnr PNR_UNITS=olt_acq_cells PNR_OUT=build/pnr PNR_CORES=3
+
+Only the synthesis step of the flow was run, with
+``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/config.mk
+WORK_HOME=$PWD/build/pnr NUM_CORES=2 OLT_UNIT=<unit> synth``. Cells count
+the macros, one cell each, and the Yosys time is its elapsed time on a
+shared machine.
+
+.. list-table:: Synthesis step of the layout flow, acquisition partitions
+   :header-rows: 1
+   :widths: 22 12 10 10 18 14 14
+
+   * - Unit
+     - Parent
+     - Cells
+     - Flops
+     - Macros
+     - Area (um\ :sup:`2`)
+     - Yosys
+   * - ``olt_acq_control``
+     - ``olt_acq``
+     - 10,999
+     - 1,428
+     - None
+     - 1,458
+     - 3.8 min, 0.19 GB
+   * - ``olt_acqbuf``
+     - ``olt_acq``
+     - 8,184
+     - 1,716
+     - 20 ``fakeram7_256x32``
+     - 8,120
+     - 3.5 min, 0.17 GB
+   * - ``olt_acq_cells``, ``Cells = 64``
+     - ``olt_acq``
+     - 51,114
+     - 8,732
+     - None
+     - 7,368
+     - 10.2 min, 0.29 GB
+   * - ``olt_peak``, ``Cells = 64``
+     - ``olt_acq``
+     - 38,219
+     - 4,723
+     - None
+     - 5,093
+     - 23.6 min, 0.40 GB
+
+Every partition is below the limit of 60,000 cells. None of them has been
+placed yet, and ``constraint.sdc`` has no insertion-delay entry for them, so
+their first layouts repair against the default entry.
+
+The partitions meet at ports that are not all registered. The idle flags of
+``olt_acq_cells`` pass ``olt_acq_control`` into the clock-gate enable of
+``olt_peak``, the array clock enable leaves the sequencer's state decode
+into the gate of ``olt_acq_cells``, and the snapshot read request reaches
+the banks of ``olt_acqbuf`` through its address multiplexer. Each layout
+gives such a path a third of the cycle outside, so the layouts alone do
+not time it end to end. ``make synth`` times it as one netlist without
+wires.
+
+The worst setup path after global routing of the first ``olt_acq`` layout
+(-159.2 ps) ended at register inputs of ``u_csr``. The flow's netlist of
+``olt_acq_control`` was timed with OpenROAD against
+``syn/pnr/constraint.sdc``, at the slow corner with an ideal clock and no
+wires. Its worst path into ``u_csr`` ran from bit 31 of the write data
+through the ``HO_UPD`` check and the refusal into the write enables of 658
+configuration flops. ``olt_acq_csr`` now holds an accepted write for a
+cycle and writes the configuration from those flops (see the acquisition
+design).
+
+.. list-table:: Worst setup slack into ``u_csr`` from the ports, flow netlist, before placement
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Endpoints
+     - Before
+     - After
+   * - Configuration registers (658)
+     - +537.9 ps
+     - +1,576.8 ps
+   * - Read data, status, start and error (45)
+     - +635.4 ps
+     - +627.2 ps
+   * - Held write (39)
+     - None
+     - +785.5 ps
+
+The worst path of the partition is now outside ``u_csr``. It runs from
+``srst_req_i`` through the flow's ripple incrementer of the search cycle
+count into ``u_ctrl.cycles_q[31]`` at +14.5 ps before placement, so it is
+expected to fail after placement. It has not been changed.
 
 The loop engine alone
 ^^^^^^^^^^^^^^^^^^^^^

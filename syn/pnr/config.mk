@@ -5,6 +5,10 @@ OLT_UNIT ?= olt_dma
 
 # Partitions below a unit's top are read from their parent's file list
 OLT_FILELIST_olt_lane = rtl/olt_ctx.f
+OLT_FILELIST_olt_acqbuf = rtl/olt_acq.f
+OLT_FILELIST_olt_peak = rtl/olt_acq.f
+OLT_FILELIST_olt_acq_cells = rtl/olt_acq.f
+OLT_FILELIST_olt_acq_control = rtl/olt_acq.f
 OLT_FILELIST ?= $(or $(OLT_FILELIST_$(OLT_UNIT)),rtl/$(OLT_UNIT).f)
 
 export PLATFORM        = asap7
@@ -21,9 +25,11 @@ export VERILOG_INCLUDE_DIRS = $(OLT_ROOT)/rtl/common
 export VERILOG_DEFINES = -D OLT_ASAP7_MACROS -D OLT_ASAP7_CELLS
 
 # Units past 40,000 cells are laid out at a reduced size of the same RTL, set through their
-# top-level parameters. olt_acq keeps 64 of its 1,024 cells, so its four drains, broadcast
-# groups and sums remain, and olt_ctx keeps one lane of eight.
-OLT_TOP_PARAMS_olt_acq = Cells 64
+# top-level parameters. The acquisition partitions keep 64 of the 1,024 cells, so the four
+# drains, broadcast groups and sums remain, and olt_ctx keeps one lane of eight.
+OLT_TOP_PARAMS_olt_peak = Cells 64
+OLT_TOP_PARAMS_olt_acq_cells = Cells 64
+OLT_TOP_PARAMS_olt_acq_control = Cells 64
 OLT_TOP_PARAMS_olt_ctx = Lanes 1
 export VERILOG_TOP_PARAMS = $(OLT_TOP_PARAMS_$(OLT_UNIT))
 export SDC_FILE = $(OLT_ROOT)/syn/pnr/constraint.sdc
@@ -62,8 +68,9 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 # The automatic macro placer ran for 20 to 33 minutes on these units without finishing, so their
-# macros are placed in columns by a script
-OLT_MACRO_SCRIPT_UNITS = olt_dma olt_loop olt_acq olt_ctx olt_lane
+# macros are placed in columns by a script. olt_acqbuf holds the 20 macros of olt_acq, on which it
+# ran that long.
+OLT_MACRO_SCRIPT_UNITS = olt_dma olt_loop olt_acqbuf olt_ctx olt_lane
 export MACRO_PLACEMENT_TCL = $(if $(filter $(OLT_UNIT),$(OLT_MACRO_SCRIPT_UNITS)),$(OLT_ROOT)/syn/pnr/macros_left.tcl)
 
 # Timing repair
