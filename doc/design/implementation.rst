@@ -940,9 +940,10 @@ wires.
 
 The worst setup path after global routing of the first ``olt_acq`` layout
 (-159.2 ps) ended at register inputs of ``u_csr``. The flow's netlist of
-``olt_acq_control`` was timed with OpenROAD against
-``syn/pnr/constraint.sdc``, at the slow corner with an ideal clock and no
-wires. Its worst path into ``u_csr`` ran from bit 31 of the write data
+``olt_acq_control`` (``1_2_yosys.v`` of the synthesis step above) was read
+into OpenROAD with the slow-corner libraries and ``syn/pnr/constraint.sdc``
+and timed with ``report_checks``, with an ideal clock and no wires. No make
+target runs this check. Its worst path into ``u_csr`` ran from bit 31 of the write data
 through the ``HO_UPD`` check and the refusal into the write enables of 658
 configuration flops. ``olt_acq_csr`` now holds an accepted write for a
 cycle and writes the configuration from those flops (see the acquisition
