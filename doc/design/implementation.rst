@@ -936,7 +936,11 @@ into the gate of ``olt_acq_cells``, and the snapshot read request reaches
 the banks of ``olt_acqbuf`` through its address multiplexer. Each layout
 gives such a path a third of the cycle outside, so the layouts alone do
 not time it end to end. ``make synth`` times it as one netlist without
-wires.
+wires. ``make synth SYN_TOP=olt_acq SYN_FILELIST=rtl/olt_acq.f
+SYN_PARAMS=Cells=64 SYN_OUT=build/syn/acq64`` keeps the four partitions
+and gives a worst setup slack of +509.8 ps (inside ``u_control``, into
+``u_ctrl.rate_product_q``) with no failing endpoint, against +291.0 ps
+for the engine before the split and the held register write.
 
 The worst setup path after global routing of the first ``olt_acq`` layout
 (-159.2 ps) ended at register inputs of ``u_csr``. The flow's netlist of
