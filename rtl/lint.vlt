@@ -9,6 +9,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/track/olt_track_pkg.sv" -match "*'TapIntW
 // The loop stage numbers cover the whole pipeline, and each partition of the loop engine linted
 // as a top uses its own
 lint_off -rule UNUSEDPARAM -file "*rtl/loop/olt_loop_pkg.sv"
+// Each layout partition of the acquisition engine uses part of its package, and the types sized
+// by the cell count sit in a class of that package
+lint_off -rule UNUSEDPARAM -file "*rtl/acq/olt_acq_pkg.sv"
+lint_off -rule DECLFILENAME -file "*rtl/acq/olt_acq_pkg.sv" -match "*CLASS name: 'olt_acq_types'*"
 
 // Assertions sample the reset in disable iff, which is not a second flop reset
 lint_off -rule SYNCASYNCNET
