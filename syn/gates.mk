@@ -27,7 +27,8 @@ gates_netlists:
 	    SYN_OUT=$(GATES_NETS)/$$unit gates_netlist; \
 	done
 
-# Combinational cell models of the PDK, read where they lie, without their unused primitives and time scales
+# Combinational cell models of the PDK, read where they lie, without their unused primitives, time scales and
+# zero-delay specify blocks, some of which the Yosys parser refuses
 GATES_CELL_DIR    ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATES_CELL_MODELS := $(addprefix $(GATES_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
                        OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
@@ -47,22 +48,49 @@ GATES_PROBE := $(if $(GATES_WHOLE),--probe $(abspath $(GATES_OUT))/olt_gates_pro
 $(GATES_OUT)/asap7_cells.v: $(GATES_CELL_MODELS)
 	@mkdir -p $(GATES_OUT)
 	@for f in $^; do test -f $$f || { echo "gates: cell models not found in $$f" >&2; exit 1; }; done
-	@awk '/^primitive/ {skip = 1} !skip && !/^`timescale/ {print} /^endprimitive/ {skip = 0}' $^ > $@
+	@awk '/^primitive/ {skip = 1} /^[ \t]*specify/ {skip = 1} !skip && !/^`timescale/ {print} \
+	  /^endprimitive/ {skip = 0} /^[ \t]*endspecify/ {skip = 0}' $^ > $@
+
+# With GATES_FLAT=1, Verilator reads the whole olt_top with its combinational cells written out as gates by
+# Yosys, because inlining some 200,000 cell instances takes Verilator hours and leaving them as instances
+# gives C++ that does not compile in hours either
+GATES_FLAT      ?=
+GATES_FLAT_NETS := $(GATES_OUT)/flat
+GATES_SIM_NETS  := $(if $(GATES_FLAT),$(GATES_FLAT_NETS),$(GATES_NETS))
+GATES_SIM_CELLS := $(if $(GATES_FLAT),,$(GATES_OUT)/asap7_cells.v) $(GATES_MODELS)
+GATES_SIM_LISTS := $(foreach unit,$(GATES_UNITS),$(GATES_SIM_NETS)/$(unit)/$(unit).v)
+
+$(GATES_FLAT_NETS)/olt_top/olt_top.v: $(GATES_NETS)/olt_top/olt_top.v $(GATES_OUT)/asap7_cells.v \
+                                      dv/gates/olt_gates_flat.tcl $(GATES_MODELS)
+	@test "$(GATES_UNITS)" = olt_top || { echo "gates: GATES_FLAT needs GATES_UNITS=olt_top" >&2; exit 1; }
+	@mkdir -p $(@D)
+	@echo "gates: yosys writes the cells of olt_top out as gates"
+	@GATES_NETS=$(GATES_NETS) GATES_CELLS=$(GATES_OUT)/asap7_cells.v GATES_FLAT_OUT=$(@D) \
+	  $(TIME) -f "%e %M" -o $(@D)/yosys.time $(YOSYS) -q -l $(@D)/yosys.log -c dv/gates/olt_gates_flat.tcl
+	@read seconds kilobytes < $(@D)/yosys.time; \
+	  echo "gates: flat netlist written in $$seconds s, $$((kilobytes / 1024)) MB"
 
 # File list of the design with the units in GATES_UNITS taken from their netlists
 $(GATES_OUT)/olt_gates.f: $(GATES_OUT)/units rtl/olt.f $(foreach unit,$(filter-out olt_top,$(GATES_UNITS)),rtl/$(unit).f) \
-                          $(GATES_OUT)/asap7_cells.v $(GATES_NETLISTS)
-	@python3 dv/gates/gates_filelist.py --units "$(GATES_UNITS)" --netlists $(GATES_NETS) $(GATES_PROBE) \
-	  --cells $(GATES_OUT)/asap7_cells.v $(GATES_MODELS) > $@
+                          $(GATES_SIM_CELLS) $(GATES_SIM_LISTS)
+	@python3 dv/gates/gates_filelist.py --units "$(GATES_UNITS)" --netlists $(GATES_SIM_NETS) $(GATES_PROBE) \
+	  --cells $(GATES_SIM_CELLS) > $@
 
-# Top-level harness on the netlists
+# Top-level harness on the netlists. GATES_COPT replaces the C++ optimization levels of the RTL harness.
 GATES_SIM    := $(GATES_OUT)/olt_sim
 GATES_VOPT   ?=
-GATES_VFLAGS := $(subst -Mdir $(SIM_DIR)/obj,-Mdir $(GATES_OUT)/obj,$(SIM_VFLAGS)) -Wno-SPECIFYIGN \
-  $(addprefix -G,$(GATES_PARAMS)) $(if $(GATES_WHOLE),-DOLT_GATES_TOP) $(GATES_VOPT)
+GATES_COPT   ?= $(SIM_OPT)
+GATES_VFLAGS := $(subst $(SIM_OPT),$(GATES_COPT),$(subst -Mdir $(SIM_DIR)/obj,-Mdir $(GATES_OUT)/obj,$(SIM_VFLAGS))) \
+  -Wno-SPECIFYIGN $(addprefix -G,$(GATES_PARAMS)) $(if $(GATES_WHOLE),-DOLT_GATES_TOP) $(GATES_VOPT)
 
-$(GATES_SIM): $(GATES_OUT)/olt_gates.f $(GATES_NETLISTS) $(GATES_MODELS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) \
-              $(MODEL_HDRS) dv/tb/tb_top.sv $(RTL_SRCS)
+# Rebuild the harness when its options change
+ifneq ($(findstring gates,$(MAKECMDGOALS)),)
+$(shell mkdir -p $(GATES_OUT) && (echo '$(GATES_FLAT) $(GATES_VFLAGS)' | cmp -s - $(GATES_OUT)/sim_config || \
+  echo '$(GATES_FLAT) $(GATES_VFLAGS)' > $(GATES_OUT)/sim_config))
+endif
+
+$(GATES_SIM): $(GATES_OUT)/olt_gates.f $(GATES_OUT)/sim_config $(GATES_SIM_LISTS) $(GATES_SIM_CELLS) $(TB_SRCS) \
+              $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS) dv/tb/tb_top.sv $(RTL_SRCS)
 	@echo "gates: verilating olt_top with the netlists of $(GATES_UNITS) $(GATES_PARAMS)"
 	@$(TIME) -f "%e %M" -o $(GATES_OUT)/verilator.time $(VERILATOR) $(GATES_VFLAGS) -f $(GATES_OUT)/olt_gates.f \
 	  dv/tb/tb_top.sv $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(GATES_OUT)/verilator.log 2>&1 || \
@@ -96,10 +124,17 @@ gates_reset: $(GATES_OUT)/gates_reset.vvp
 	@read seconds kilobytes < $(GATES_OUT)/vvp.time; \
 	  echo "gates: reset run took $$seconds s, $$((kilobytes / 1024)) MB"
 
+# Stop a run that outlasts GATES_TRACK_LIMIT seconds, which fails the target like a mismatch
+GATES_TRACK_LIMIT ?= 10800
+
 gates_track: $(GATES_SIM)
 	@echo "gates: top_track seed $(GATES_SEED) on the netlists of $(GATES_UNITS) $(GATES_PARAMS)"
-	@$(TIME) -f "%e %M" -o $(GATES_OUT)/track.time $(GATES_SIM) --test top_track --seed $(GATES_SEED) \
-	  | tee $(GATES_OUT)/top_track.log; test $${PIPESTATUS[0]} -eq 0
+	@rm -f $(GATES_OUT)/top_track.log
+	@$(TIME) -f "%e %M" -o $(GATES_OUT)/track.time timeout $(GATES_TRACK_LIMIT) $(GATES_SIM) --test top_track \
+	  --seed $(GATES_SEED) | tee $(GATES_OUT)/top_track.log; status=$${PIPESTATUS[0]}; \
+	  if [ $$status -eq 124 ]; then echo "gates: top_track stopped after $(GATES_TRACK_LIMIT) s" >&2; fi; \
+	  test $$status -eq 0
+	@grep -q "^RESULT top_track PASS" $(GATES_OUT)/top_track.log
 	@read seconds kilobytes < $(GATES_OUT)/track.time; \
 	  echo "gates: top_track took $$seconds s, $$((kilobytes / 1024)) MB"
 
@@ -108,13 +143,20 @@ gates:
 	@$(MAKE) --no-print-directory gates_reset
 	@$(MAKE) --no-print-directory gates_track
 
-# The whole reduced olt_top as one netlist, in a build folder of its own. Keep Verilator from inlining
-# the cells and from its dataflow optimizer, which took most of its front end on the olt_loop part.
+# The whole reduced olt_top as one netlist, in a build folder of its own. Verilator reads it with the cells
+# written out as gates, without its dataflow optimizer, which took much of its front end on these netlists,
+# and with its C++ split into small files compiled at low optimization.
 GATES_REDUCED_PARAMS ?= Lanes=1 Cells=64
 GATES_REDUCED_OUT    ?= $(BUILD)/gates_top
-GATES_REDUCED_VOPT   ?= -fno-inline -fno-dfg
+GATES_REDUCED_VOPT   ?= -fno-dfg --output-split 30000 --output-split-cfuncs 30000
+GATES_REDUCED_COPT   ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+GATES_REDUCED_ARGS    = GATES_UNITS=olt_top GATES_PARAMS="$(GATES_REDUCED_PARAMS)" GATES_OUT=$(GATES_REDUCED_OUT) \
+                        GATES_FLAT=1 GATES_VOPT="$(GATES_REDUCED_VOPT)" GATES_COPT="$(GATES_REDUCED_COPT)"
 
-.PHONY: gates_reduced
+.PHONY: gates_reduced gates_track_reduced
 gates_reduced:
-	@$(MAKE) --no-print-directory GATES_UNITS=olt_top GATES_PARAMS="$(GATES_REDUCED_PARAMS)" \
-	  GATES_OUT=$(GATES_REDUCED_OUT) GATES_VOPT="$(GATES_REDUCED_VOPT)" gates
+	@$(MAKE) --no-print-directory $(GATES_REDUCED_ARGS) gates
+
+gates_track_reduced:
+	@$(MAKE) --no-print-directory $(GATES_REDUCED_ARGS) gates_netlists
+	@$(MAKE) --no-print-directory $(GATES_REDUCED_ARGS) gates_track
