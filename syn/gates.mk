@@ -51,9 +51,9 @@ $(GATES_OUT)/asap7_cells.v: $(GATES_CELL_MODELS)
 	@awk '/^primitive/ {skip = 1} /^[ \t]*specify/ {skip = 1} !skip && !/^`timescale/ {print} \
 	  /^endprimitive/ {skip = 0} /^[ \t]*endspecify/ {skip = 0}' $^ > $@
 
-# With GATES_FLAT=1, Verilator reads the whole olt_top with its combinational cells written out as gates by
-# Yosys, because inlining some 200,000 cell instances takes Verilator hours and leaving them as instances
-# gives C++ that does not compile in hours either
+# With GATES_FLAT=1, Verilator reads the whole olt_top with each combinational cell written out by Yosys as
+# lookup tables, because inlining some 200,000 cell instances takes Verilator hours and leaving them as
+# instances gives C++ that does not compile in hours either
 GATES_FLAT      ?=
 GATES_FLAT_NETS := $(GATES_OUT)/flat
 GATES_SIM_NETS  := $(if $(GATES_FLAT),$(GATES_FLAT_NETS),$(GATES_NETS))
@@ -61,10 +61,11 @@ GATES_SIM_CELLS := $(if $(GATES_FLAT),,$(GATES_OUT)/asap7_cells.v) $(GATES_MODEL
 GATES_SIM_LISTS := $(foreach unit,$(GATES_UNITS),$(GATES_SIM_NETS)/$(unit)/$(unit).v)
 
 $(GATES_FLAT_NETS)/olt_top/olt_top.v: $(GATES_NETS)/olt_top/olt_top.v $(GATES_OUT)/asap7_cells.v \
-                                      dv/gates/olt_gates_flat.tcl $(GATES_MODELS)
+                                      dv/gates/olt_gates_flat.tcl dv/gates/olt_gates_tables.tcl $(GATES_MODELS)
 	@test "$(GATES_UNITS)" = olt_top || { echo "gates: GATES_FLAT needs GATES_UNITS=olt_top" >&2; exit 1; }
 	@mkdir -p $(@D)
-	@echo "gates: yosys writes the cells of olt_top out as gates"
+	@GATES_CELLS=$(GATES_OUT)/asap7_cells.v $(YOSYS) -q -l $(@D)/tables.log -c dv/gates/olt_gates_tables.tcl
+	@echo "gates: yosys writes the cells of olt_top out as tables"
 	@GATES_NETS=$(GATES_NETS) GATES_CELLS=$(GATES_OUT)/asap7_cells.v GATES_FLAT_OUT=$(@D) \
 	  $(TIME) -f "%e %M" -o $(@D)/yosys.time $(YOSYS) -q -l $(@D)/yosys.log -c dv/gates/olt_gates_flat.tcl
 	@read seconds kilobytes < $(@D)/yosys.time; \

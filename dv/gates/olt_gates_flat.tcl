@@ -1,4 +1,4 @@
-# Netlist of olt_top with the combinational cells written out as gates
+# Netlist of olt_top with the combinational cells written out as tables
 
 yosys -import
 
@@ -15,6 +15,12 @@ select -assert-count 72 "olt_ctx\$*/w:merge_probe*"
 read_verilog $::env(GATES_CELLS)
 read_verilog -lib dv/gates/olt_gates_cells.v dv/gates/olt_gates_macros.v
 hierarchy -check -top olt_top
+
+# Give each output of a combinational cell one table of its inputs in place of the gates of its model,
+# which cuts the statements that Verilator reads to a third and its memory with them
+techmap "A:keep_hierarchy" %n
+abc -lut 6 "A:keep_hierarchy" %n
+opt_clean "A:keep_hierarchy" %n
 
 # Put the logic of every combinational cell into its unit and drop the names inside the cells
 flatten
