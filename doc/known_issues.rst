@@ -49,12 +49,12 @@ Missed targets and sizes
      - ``make gates_reduced`` synthesizes the whole ``olt_top`` at
        ``Lanes = 1`` and ``Cells = 64`` as one netlist (297,052 cells), in
        which the block leaves reset from X in Icarus with every control
-       output known. ``top_track`` has not run on it, because its Verilator
-       build did not finish in the time available
-       (``doc/design/implementation.rst``), so no netlist of the present
-       RTL has yet passed a top-level test. The full-size block has not
-       been simulated as gates. At full size only ``olt_regs``,
-       ``olt_time``, ``olt_dfe``, ``olt_codemem``, ``olt_dma`` and
+       output known. ``top_track`` has not run on it, because the C++
+       compile of its Verilator build (``make gates_track_reduced``) did not
+       finish in the time available (``doc/design/implementation.rst``), so
+       no netlist of the present RTL has yet passed a top-level test. The
+       full-size block has not been simulated as gates. At full size only
+       ``olt_regs``, ``olt_time``, ``olt_dfe``, ``olt_codemem``, ``olt_dma`` and
        ``olt_loop`` were, inside the RTL of the rest (``make gates``), on
        the RTL before the idle clock gates, the first-dump rule and the
        notch change. No delays are simulated. The gate-level netlists keep

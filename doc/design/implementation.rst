@@ -995,12 +995,15 @@ at full size inside the RTL of the rest. Neither run is part of CI. You
 start them with::
 
    make gates_reduced
+   make gates_track_reduced
    make gates
    make gates GATES_UNITS="olt_regs olt_time" GATES_OUT=build/gates_small
 
-``make gates_reduced`` is ``make gates GATES_UNITS=olt_top
-GATES_PARAMS="Lanes=1 Cells=64" GATES_OUT=build/gates_top
-GATES_VOPT="-fno-inline -fno-dfg"``. With ``olt_top`` in ``GATES_UNITS``
+``make gates_reduced`` is ``make gates`` with ``GATES_UNITS=olt_top
+GATES_PARAMS="Lanes=1 Cells=64" GATES_OUT=build/gates_top GATES_FLAT=1``
+and the Verilator and C++ options of ``GATES_REDUCED_VOPT`` and
+``GATES_REDUCED_COPT``. ``make gates_track_reduced`` runs only its netlist
+and ``top_track`` steps. With ``olt_top`` in ``GATES_UNITS``
 (it must then be alone), ``make gates_netlists`` synthesizes the whole
 ``olt_top`` with the top-level parameters of ``GATES_PARAMS`` into one
 netlist, which keeps the unit boundaries of ``make synth``. Every unit and
@@ -1028,6 +1031,20 @@ the old one. The macro models read before write, drive an unknown word in a
 cycle without a read, and lose every word on an unknown enable or address.
 A flop with an unknown reset or set goes unknown.
 
+Verilator does not finish a build of the whole reduced netlist as cell
+instances in hours, inlined or not. With ``GATES_FLAT=1``,
+``dv/gates/olt_gates_flat.tcl`` has Yosys write the netlist of ``olt_top``
+again before Verilator reads it. Each output of a combinational cell
+becomes one lookup table of at most six inputs, which ABC derives from the
+PDK's model of that cell alone, so the cells and their connections stay as
+synthesized. ``dv/gates/olt_gates_tables.tcl`` first proves with Yosys that
+every table equals the gates of its model, and the build stops if one does
+not. The tables are put in place of the cell instances, and the
+flops become the flops of ``dv/gates/olt_gates_flops.v``, which are
+two-state like Verilator and take reset ahead of set as the Icarus models
+do. The clock gates, the scan flops, the latches and the macros stay
+instances of their models in ``dv/gates``.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -1049,6 +1066,8 @@ A flop with an unknown reset or set goes unknown.
        model expects the channel count of the netlist. The checks are those
        of the RTL run: every dump and measurement record bit-exact against
        the model, the dump-to-update latency and the measured code phase.
+       A run longer than ``GATES_TRACK_LIMIT`` seconds (10,800) is stopped
+       and fails.
 
 The harness reads the merge probe ``u_dut.u_ctx.merge_probe`` through the
 hierarchy, and the model places each loop update at the merge that the
@@ -1148,10 +1167,16 @@ one cell each.
    * - Icarus run, ``make gates_reset``
      - 47.3 s
      - 1.3 GB
-   * - Verilator build, ``make gates_track``
-     - Front end 38 min, then stopped after 23 min of C++ compile
-     - 5.1 GB
-   * - ``top_track`` seed 3, ``make gates_track``
+   * - Yosys tables, ``make gates_track_reduced``
+     - 308 s
+     - 2.6 GB
+   * - Verilator front end, ``make gates_track_reduced``
+     - 10 min 21 s
+     - 2.7 GB
+   * - C++ compile, ``make gates_track_reduced``
+     - Not finished, see below
+     - Not measured
+   * - ``top_track`` seed 3, ``make gates_track_reduced``
      - Not run
      - None
 
@@ -1160,19 +1185,28 @@ control outputs was 0 or 1 in each of the 400 cycles after reset (3,600
 checks), and the register read in the middle of the window returned the
 block's identifier (0x4F4C5401).
 
-``make gates_track`` has not run on this netlist, because its Verilator
-build did not finish in the time available. A first build with Verilator's
-default options was stopped after 44 minutes in its front end, with no C++
-written and its memory flat at 3.0 GB for the last 35 of them. A separate
-``verilator --cc`` run on the ``olt_loop`` module of the netlist alone
-(69,723 cells) took 420 s, 339 s of them in module inlining, and 154 s
-with ``-fno-inline -fno-dfg``, so ``make gates_reduced`` passes these
-options (``GATES_REDUCED_VOPT``). With them the front end finished in 38
-minutes at 5.1 GB and wrote 652 C++ files (426 MB). After 23 minutes of the
-compile with two jobs, the two precompiled headers of the model were still
-being compiled and only the objects of the harness itself were built. The
-build was then stopped, when the time available ended, so ``top_track`` has
-not run.
+The last four rows come from a later synthesis of the same size, 296,679
+cells in 968 s at 1.1 GB, because the RTL had changed in between. That
+netlist was made from the RTL before the layout partitions and before the
+present first-dump rule of the loop engine.
+
+``top_track`` has not yet run on the whole netlist. Verilator did not finish
+with the cells as instances. With its default options it was stopped after
+44 minutes in its front end at 3.0 GB (on the ``olt_loop`` part alone, 339
+of its 420 s went to module inlining). With ``-fno-inline -fno-dfg`` the
+front end took 38 minutes at 5.1 GB and wrote
+652 C++ files (426 MB) whose two precompiled headers did not compile in 23
+minutes. With the cells written out as gates (``GATES_FLAT``), one
+statement per gate of the PDK's models, the front end was killed at 3.6 GB
+by the 7 GB memory limit that it shared with other builds. With one lookup
+table per cell output (220,785 tables, 73,701 flops, 17,369 inverters
+after the flops, 10 clock gates and 57 macros), the front end finished in
+10 min 21 s at 2.7 GB and wrote 172 C++ files (250 MB), and
+the precompiled headers took 4 min 39 s. The compile ran with
+``GATES_REDUCED_COPT`` (``-O1`` for the per-cycle code, ``-O0`` for the
+rest) and two jobs at about a quarter of a core each, and it had compiled
+164 of the 172 files after 62 minutes, when the time
+available ended.
 
 The RTL harness at the same size passes the same test (``make
 top_track_reduced SEED=3``): 1,456,354 cycles, 3 dump records and 1
