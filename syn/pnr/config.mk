@@ -81,6 +81,11 @@ OLT_UTILIZATION_olt_lane_ctx = 30
 export CORE_UTILIZATION ?= $(or $(OLT_UTILIZATION_$(OLT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
+# olt_lane_core's first global route ended with 12 overflows at its crowded die edge, at the
+# platform's layer adjustment
+ifeq ($(OLT_UNIT),olt_lane_core)
+export ROUTING_LAYER_ADJUSTMENT = 0.10
+endif
 export MACRO_PLACE_HALO = 2 2
 # The automatic macro placer ran for 20 to 33 minutes on these units without finishing, so their
 # macros are placed in columns by a script. olt_acqbuf holds the 20 macros of olt_acq, on which it
