@@ -1018,8 +1018,12 @@ shared machine, with its CPU time in parentheses.
      - 1,218
      - 1 min 19 s (21 s)
 
-Every partition is below the limit of 60,000 cells for one layout. The
-engine has one clock gate besides its flops. Together the partitions have
+Every partition is below the limit of 60,000 cells for one layout. Each
+partition has one clock gate of its own on ``clk_i``, and the other four
+take their enable from the engine's ``gate_en_o``, so no gated clock
+crosses a partition boundary. That enable is formed from ``dump_valid_i``
+by logic only, so its path through the engine gets the input and output
+delays of the layout. Together the partitions have
 83,580 cells, against 77,474 for the whole unit in its first layout,
 because the mapper no longer optimizes across their boundaries and the RTL
 has changed since. Every partition port is timed against ``clk_io`` like

@@ -7,12 +7,22 @@ module olt_cordic
 (
     input  logic            clk_i,
     input  logic            rst_ni,
+    input  logic            gate_en_i,
     input  olt_cordic_req_t req_i,
     output logic            rsp_valid_o,
     output olt_cordic_rsp_t rsp_o
 );
 
   `include "olt_assert.svh"
+
+  // Gate the pipeline clock
+  logic pipe_clk;
+
+  olt_clk_gate u_clk_gate (
+      .clk_i(clk_i),
+      .en_i (gate_en_i),
+      .clk_o(pipe_clk)
+  );
 
   localparam int unsigned NumIter = 16;
   localparam int unsigned ZWidth = QuotWidth;
@@ -30,7 +40,7 @@ module olt_cordic
   logic rsp_valid_q;
   olt_cordic_rsp_t rsp_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge pipe_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       rsp_valid_q <= 1'b0;
@@ -41,8 +51,8 @@ module olt_cordic
   end
 
   // Stage logic sits in the clocked block, so that a simulator evaluates it only on the edges
-  // that the loop engine's clock gate lets through
-  always_ff @(posedge clk_i) begin : stage_step
+  // that the clock gate lets through
+  always_ff @(posedge pipe_clk) begin : stage_step
     cordic_stage_t [NumIter:0] stage_d;
     olt_cordic_rsp_t rsp_d;
     logic signed [CordicWidth-1:0] x_shift;
@@ -116,9 +126,9 @@ module olt_cordic
   assign linear_ok = (req_i.x > 0) && (req_i.x < (1 <<< 18)) && (req_i.y <= req_i.x) &&
       (req_i.y >= -req_i.x);
 
-  `OLT_ASSERT(circular_range_a, !req_i.valid || (req_i.mode == CordicLinear) || circular_ok, clk_i,
-              rst_ni)
-  `OLT_ASSERT(linear_range_a, !req_i.valid || (req_i.mode != CordicLinear) || linear_ok, clk_i,
+  `OLT_ASSERT(circular_range_a, !req_i.valid || (req_i.mode == CordicLinear) || circular_ok,
+              pipe_clk, rst_ni)
+  `OLT_ASSERT(linear_range_a, !req_i.valid || (req_i.mode != CordicLinear) || linear_ok, pipe_clk,
               rst_ni)
 
 endmodule

@@ -7,6 +7,7 @@ module olt_lock_cn0
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             gate_en_i,
     input  logic                             flush_i,
     input  logic                             start_i,
     input  olt_corr_t                        prompt_i,
@@ -28,6 +29,15 @@ module olt_lock_cn0
 
   `include "olt_assert.svh"
 
+  // Gate the pipeline clock
+  logic pipe_clk;
+
+  olt_clk_gate u_clk_gate (
+      .clk_i(clk_i),
+      .en_i (gate_en_i),
+      .clk_o(pipe_clk)
+  );
+
   localparam int unsigned StageLock = StageFreqDisc;
   localparam int unsigned StageRatioDone = StageCn0Ratio + CordicLatency;
   localparam int unsigned StageCn0 = StageRatioDone + 4;
@@ -41,7 +51,7 @@ module olt_lock_cn0
   logic signed [ProductWidth-1:0] product;
 
   olt_loop_mult u_mult (
-      .clk_i    (clk_i),
+      .clk_i    (pipe_clk),
       .a_i      (mult_a),
       .b_i      (mult_a),
       .product_o(product)
@@ -79,7 +89,7 @@ module olt_lock_cn0
   endfunction
 
   // Evaluate the stages on the gated clock only
-  always_ff @(posedge clk_i) begin : stage_step
+  always_ff @(posedge pipe_clk) begin : stage_step
     olt_lock_stage_t [LastStage:1] stage_d;
     olt_lock_stage_t first;
     logic [5:0] length;
@@ -328,7 +338,7 @@ module olt_lock_cn0
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge pipe_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else if (flush_i) begin
@@ -340,7 +350,7 @@ module olt_lock_cn0
 
   assign state_o = stage_q[LastStage].st;
 
-  `OLT_ASSERT(mult_one_use_a, $onehot0({valid_q[3], valid_q[4], valid_q[9], valid_q[10]}), clk_i,
-              rst_ni)
+  `OLT_ASSERT(mult_one_use_a, $onehot0({valid_q[3], valid_q[4], valid_q[9], valid_q[10]}),
+              pipe_clk, rst_ni)
 
 endmodule

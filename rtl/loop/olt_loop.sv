@@ -23,7 +23,7 @@ module olt_loop
 );
 
   // Engine to units
-  logic pipe_clk;
+  logic gate_en;
   logic start;
   olt_corr_t [NumTaps-1:0] corr;
   olt_disc_e disc;
@@ -82,7 +82,7 @@ module olt_loop
       .csr_req_i         (csr_req_i),
       .csr_rsp_o         (csr_rsp_o),
       .drop_o            (drop_o),
-      .pipe_clk_o        (pipe_clk),
+      .gate_en_o         (gate_en),
       .start_o           (start),
       .corr_o            (corr),
       .disc_o            (disc),
@@ -118,8 +118,9 @@ module olt_loop
 
   // Discriminators
   olt_loop_disc u_disc (
-      .clk_i             (pipe_clk),
+      .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .gate_en_i         (gate_en),
       .flush_i           (1'b0),
       .start_i           (start),
       .corr_i            (corr),
@@ -142,8 +143,9 @@ module olt_loop
 
   // Lock detectors and C/N0
   olt_lock_cn0 u_lock (
-      .clk_i             (pipe_clk),
+      .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .gate_en_i         (gate_en),
       .flush_i           (1'b0),
       .start_i           (start),
       .prompt_i          (corr[TapPrompt]),
@@ -165,8 +167,9 @@ module olt_loop
 
   // Loop filters, held on a zero-power or first dump
   olt_loop_filter u_filter (
-      .clk_i        (pipe_clk),
+      .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .gate_en_i    (gate_en),
       .flush_i      (1'b0),
       .start_i      (start),
       .hold_i       (hold),
@@ -187,8 +190,9 @@ module olt_loop
 
   // Shared CORDIC
   olt_cordic u_cordic (
-      .clk_i      (pipe_clk),
+      .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .gate_en_i  (gate_en),
       .req_i      (cordic_req),
       .rsp_valid_o(cordic_rsp_valid),
       .rsp_o      (cordic_rsp)

@@ -7,6 +7,7 @@ module olt_loop_disc
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             gate_en_i,
     input  logic                             flush_i,
     input  logic                             start_i,
     input  olt_corr_t       [   NumTaps-1:0] corr_i,
@@ -29,6 +30,15 @@ module olt_loop_disc
 
   `include "olt_assert.svh"
 
+  // Gate the pipeline clock
+  logic pipe_clk;
+
+  olt_clk_gate u_clk_gate (
+      .clk_i(clk_i),
+      .en_i (gate_en_i),
+      .clk_o(pipe_clk)
+  );
+
   localparam int unsigned RawEarlyI = 0;
   localparam int unsigned RawEarlyQ = 1;
   localparam int unsigned RawPromptI = 2;
@@ -44,14 +54,14 @@ module olt_loop_disc
   logic signed [ProductWidth-1:0] product;
 
   olt_loop_mult u_mult (
-      .clk_i    (clk_i),
+      .clk_i    (pipe_clk),
       .a_i      (mult_a),
       .b_i      (mult_b),
       .product_o(product)
   );
 
   // Evaluate the stages on the gated clock only
-  always_ff @(posedge clk_i) begin : stage_step
+  always_ff @(posedge pipe_clk) begin : stage_step
     olt_disc_stage_t [LastStage:1] stage_d;
     olt_disc_stage_t first;
     logic [LengthWidth-1:0] length;
@@ -221,7 +231,7 @@ module olt_loop_disc
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge pipe_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else if (flush_i) begin
@@ -244,9 +254,9 @@ module olt_loop_disc
 
   // Shared units take one use per cycle
   `OLT_ASSERT(mult_one_use_a, $onehot0({valid_q[2], valid_q[3], valid_q[4], valid_q[5],
-                                        valid_q[StageFllAngle+CordicLatency]}), clk_i, rst_ni)
+                                        valid_q[StageFllAngle+CordicLatency]}), pipe_clk, rst_ni)
   `OLT_ASSERT(cordic_one_use_a, $onehot0({valid_q[StagePromptAngle], valid_q[StageEarlyMag],
                                           valid_q[StageLateMag], valid_q[StageFllAngle],
-                                          valid_q[StageCodeRatio]}), clk_i, rst_ni)
+                                          valid_q[StageCodeRatio]}), pipe_clk, rst_ni)
 
 endmodule

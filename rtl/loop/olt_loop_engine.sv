@@ -20,7 +20,7 @@ module olt_loop_engine
     input  olt_csr_req_t                           csr_req_i,
     output olt_csr_rsp_t                           csr_rsp_o,
     output logic                                   drop_o,
-    output logic                                   pipe_clk_o,
+    output logic                                   gate_en_o,
     output logic                                   start_o,
     output olt_corr_t                [NumTaps-1:0] corr_o,
     output olt_disc_e                              disc_o,
@@ -339,7 +339,7 @@ module olt_loop_engine
   end
 
   // Drive the units
-  assign pipe_clk_o = pipe_clk;
+  assign gate_en_o = gate_en;
   assign start_o = valid_q[0];
   assign corr_o = dump_q.corr;
   assign disc_o = dump_q.disc;

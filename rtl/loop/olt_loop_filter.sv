@@ -6,6 +6,7 @@ module olt_loop_filter
 (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            gate_en_i,
     input  logic                            flush_i,
     input  logic                            start_i,
     input  logic                            hold_i,
@@ -26,6 +27,15 @@ module olt_loop_filter
 
   `include "olt_assert.svh"
 
+  // Gate the pipeline clock
+  logic pipe_clk;
+
+  olt_clk_gate u_clk_gate (
+      .clk_i(clk_i),
+      .en_i (gate_en_i),
+      .clk_o(pipe_clk)
+  );
+
   localparam int unsigned StageCarrier = StagePhaseDisc;
   localparam int unsigned StageFll = StageFreqDisc;
   localparam int unsigned StageInteg = StageStateRead + 1;
@@ -44,14 +54,14 @@ module olt_loop_filter
   logic signed [ProductWidth-1:0] code_product;
 
   olt_loop_mult u_carr_mult (
-      .clk_i    (clk_i),
+      .clk_i    (pipe_clk),
       .a_i      (carr_mult_a),
       .b_i      (carr_mult_b),
       .product_o(carr_product)
   );
 
   olt_loop_mult u_code_mult (
-      .clk_i    (clk_i),
+      .clk_i    (pipe_clk),
       .a_i      (code_mult_a),
       .b_i      (code_mult_b),
       .product_o(code_product)
@@ -67,7 +77,7 @@ module olt_loop_filter
   endfunction
 
   // Evaluate the stages on the gated clock only
-  always_ff @(posedge clk_i) begin : stage_step
+  always_ff @(posedge pipe_clk) begin : stage_step
     olt_filter_stage_t [LastStage:1] stage_d;
     olt_filter_stage_t first;
     logic signed [RateWidth:0] delta;
@@ -257,7 +267,7 @@ module olt_loop_filter
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge pipe_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else if (flush_i) begin
@@ -275,8 +285,8 @@ module olt_loop_filter
 
   `OLT_ASSERT(carr_mult_one_use_a, $onehot0({valid_q[StageCarrier], valid_q[StageCarrier+1],
                                              valid_q[StageCarrier+2], valid_q[StageFll],
-                                             valid_q[StageFll+1]}), clk_i, rst_ni)
+                                             valid_q[StageFll+1]}), pipe_clk, rst_ni)
   `OLT_ASSERT(code_mult_one_use_a, $onehot0({valid_q[StageCodeDisc], valid_q[StageCodeDisc+1],
-                                             valid_q[StageAid]}), clk_i, rst_ni)
+                                             valid_q[StageAid]}), pipe_clk, rst_ni)
 
 endmodule

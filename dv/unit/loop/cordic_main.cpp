@@ -102,6 +102,7 @@ int main(int argc, char** argv) {
   std::printf("cordic: %zu operations, one a cycle\n", ops.size());
   top->clk_i = 0;
   top->rst_ni = 0;
+  top->gate_en_i = 1;
   top->eval();
   top->clk_i = 1;
   top->eval();
