@@ -992,31 +992,31 @@ shared machine, with its CPU time in parentheses.
      - 7,829
      - 6 ``fakeram7_128x64``, 12 ``fakeregfile_128x64``
      - 10,520
-     - 3 min 23 s (27 s)
+     - 29 s (27 s)
    * - ``olt_lock_cn0``
-     - 15,957
+     - 15,953
      - 8,234
      - none
-     - 3,785
-     - 1 min 51 s (26 s)
+     - 3,780
+     - 27 s (25 s)
    * - ``olt_loop_filter``
-     - 14,372
+     - 14,374
      - 6,815
      - none
-     - 3,305
-     - 5 min 47 s (31 s)
+     - 3,306
+     - 24 s (23 s)
    * - ``olt_loop_disc``
-     - 10,458
+     - 10,268
      - 4,292
      - none
-     - 2,207
-     - 2 min 13 s (18 s)
+     - 2,185
+     - 39 s (19 s)
    * - ``olt_cordic``
-     - 8,880
+     - 8,639
      - 1,037
      - none
-     - 1,218
-     - 1 min 19 s (21 s)
+     - 1,189
+     - 58 s (24 s)
 
 Every partition is below the limit of 60,000 cells for one layout. Each
 partition has one clock gate of its own on ``clk_i``, and the other four
@@ -1024,7 +1024,7 @@ take their enable from the engine's ``gate_en_o``, so no gated clock
 crosses a partition boundary. That enable is formed from ``dump_valid_i``
 by logic only, so its path through the engine gets the input and output
 delays of the layout. Together the partitions have
-83,580 cells, against 77,474 for the whole unit in its first layout,
+83,147 cells, against 77,474 for the whole unit in its first layout,
 because the mapper no longer optimizes across their boundaries and the RTL
 has changed since. Every partition port is timed against ``clk_io`` like
 a unit port, although some of them (the CORDIC requests, the dump fields)
