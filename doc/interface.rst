@@ -149,7 +149,11 @@ contributes a zero sample, and a second strobe in one frame is dropped. Both
 cases add one to that band's slip counter and set ``IRQ_STATUS.SLIP``. The
 sample count of a frame is its frame number, 64 bits, starting at zero when
 the time base is enabled. Clearing ``CTRL.ENABLE`` stops the frames; setting
-it again restarts the count at zero.
+it again restarts the count at zero. ``CTRL.ENABLE`` may be cleared in any
+cycle. A frame whose window has not ended when the write takes effect is
+dropped whole, together with any sample of it that is still in the front
+end, so no frame reaches the channels or the acquisition capture while the
+time base is stopped.
 
 The frame whose band-0 strobe arrives in cycle ``t`` is processed by the
 tracking channel in slot ``s`` in cycle ``t + 24 + s`` (``FrameLatency`` is

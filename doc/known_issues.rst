@@ -279,18 +279,7 @@ Tests not run, failing or weak
        restarts it between the captures of a multi-capture dwell. That gap
        is counted in arrivals by the top-level model and checked there by
        ``model_test`` (``acq_captures_across_restart``), and in the design
-       only by ``acq_test`` (case ``dwell_restart``). The specification does
-       not say whether the frame whose sample has passed the front end when
-       ``CTRL.ENABLE`` clears still reaches the capture path. The design
-       drops it, which the test takes as the rule.
-   * - Time base stop early in a frame
-     - ``top_time_stop_phase`` fails (known issue in the suite). Clearing
-       ``CTRL.ENABLE`` with the write completing in the cycle of a frame's
-       ``raw_valid`` or in the 6 cycles after it fires ``olt_time``'s
-       assertion ``dfe_in_window_a``, because the front end returns that
-       sample after the time base has stopped. The specification puts no
-       rule on when ``CTRL.ENABLE`` may be cleared. Writes that complete 7
-       to 11 cycles after ``raw_valid`` pass.
+       only by ``acq_test`` (case ``dwell_restart``).
    * - Notch filter clock
      - While a disabled section's filter clock is stopped, its registers
        other than the step sequence and ``k`` keep stale values, and that

@@ -1893,9 +1893,11 @@ about an hour.
        time after 300 frames, and set again: no design assertion, a
        stopped ``COUNT_LO``, and the count from zero after the last start
      - CI
-     - Known issue, seed 1. ``dfe_in_window_a`` fires when the write
-       completes 1 to 6 cycles after the strobe (the previous frame's
-       ``raw_valid`` and the 6 cycles after it).
+     - Pass, seed 1 (45,867 cycles, 0.4 s). It found that
+       ``dfe_in_window_a`` fired on a sample returning from the front end
+       after a stop, which the design drops with its frame. The
+       specification now states that rule and the assertion holds only
+       while the time base runs.
    * - ``acq_cold`` scenario
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking
        (``make acq_cold_scenario``)

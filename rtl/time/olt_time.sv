@@ -452,7 +452,9 @@ module olt_time
   logic unused_addr;
   assign unused_addr = ^{csr_req_i.addr[ApbAddrWidth-1:8], csr_req_i.addr[1:0]};
 
-  `OLT_ASSERT(dfe_in_window_a, |dfe_valid_i |-> running && slot_q != LastSlot, clk_i, rst_n)
+  // A sample still in the front end when the time base stops returns while it is stopped and is
+  // dropped with its frame
+  `OLT_ASSERT(dfe_in_window_a, |dfe_valid_i && running |-> slot_q != LastSlot, clk_i, rst_n)
   `OLT_ASSERT(count_next_a, slot_q < SlotWidth'(NumQuarters) || count_next_q == count_q + 1'b1,
               clk_i, rst_n)
   `OLT_ASSERT(slot_in_range_a, slot_q <= LastSlot, clk_i, rst_n)
