@@ -670,3 +670,30 @@ worked through on a bit-exact NumPy copy of the cascade arithmetic
        two-tone limits with the sections started at +1 MHz and -1 MHz.
      - ``make notch_two_tone``, ``dfe_test`` (case ``notch``),
        ``top_jammer_band1``
+
+Time base stop
+--------------
+
+The top-level test of a time base restart during a search was written from
+the specification alone and found this case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 52
+     - ``CTRL.ENABLE`` is cleared with the write completing 1 to 6 cycles
+       after a band-0 strobe. That sample is still in the front end and
+       returns after the time base has stopped, which fired the assertion
+       ``dfe_in_window_a``. The specification put no rule on when the bit
+       may be cleared or on the frame in flight.
+     - low
+     - The specification allows the write in any cycle and states that the
+       frame in flight is dropped whole, as the design did. The assertion
+       holds while the time base runs.
+     - ``top_time_stop_phase``, ``acq_restart_search``
