@@ -78,12 +78,15 @@ OLT_UTILIZATION_olt_codemem = 30
 OLT_UTILIZATION_olt_lane_core = 12
 # olt_lane_ctx's first detailed route at 40 % had 12,046 violations after its first iteration
 OLT_UTILIZATION_olt_lane_ctx = 30
+# olt_ctx_shared's first global route at 40 % ran all its extra iterations at its die edge
+OLT_UTILIZATION_olt_ctx_shared = 30
 export CORE_UTILIZATION ?= $(or $(OLT_UTILIZATION_$(OLT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
-# olt_lane_core's first global route ended with 12 overflows at its crowded die edge, at the
-# platform's layer adjustment
-ifeq ($(OLT_UNIT),olt_lane_core)
+# The partitions beside the lanes carry over 5,000 port bits each, and the first global route of
+# olt_lane_core ended with 12 overflows at its crowded die edge at the platform's layer
+# adjustment, so they get more routing capacity
+ifneq ($(filter $(OLT_UNIT),olt_lane_core olt_ctx_shared),)
 export ROUTING_LAYER_ADJUSTMENT = 0.10
 endif
 export MACRO_PLACE_HALO = 2 2
