@@ -16,48 +16,41 @@ Missed targets and sizes
    * - Item
      - Reason and best figure
    * - Layout
-     - ``make pnr`` times the ports against the unit's own clock insertion
-       delay, measured on its routed tree at each corner. ``olt_regs`` and
-       ``olt_time`` pass sign-off at both corners, and so do ``olt_dfe``
-       and ``olt_dma``, laid out from the RTL before the notch sections'
-       filter clock gates and the ``Channels`` parameter of ``olt_dma``.
-       The present ``olt_dfe`` has not been laid out. The others have no finished layout after two
-       attempts each, except ``olt_ctx`` with one
-       (``doc/design/implementation.rst``). Their best figures:
+     - ``make pnr`` lays out the block as the partitions of the README, each
+       of at most 60,000 cells in the flow's synthesis. ``olt_regs`` passes
+       sign-off on the present RTL. ``olt_time``, ``olt_dfe`` and
+       ``olt_dma`` passed on earlier RTL and have not been laid out since
+       their last changes. Of the partitions, ``olt_acqbuf`` passes sign-off,
+       ``olt_lane_core`` and ``olt_ctx_shared`` have one unfinished attempt
+       each, and the five loop partitions, ``olt_acq_control``,
+       ``olt_acq_cells`` and ``olt_peak`` have not been laid out. Best
+       figures of the misses:
 
+       * ``olt_lane_ctx`` (52,557 cells), two attempts: both were stopped
+         by the machine's memory in detailed routing, the first at 18.4 GB
+         with six threads at 40 % utilization (on the RTL before it had
+         its own clock gate), the second at 19.7 GB with four threads at
+         30 %, in the second iteration after the first had ended with
+         12,292 violations. Other work on the machine held 4 to 7 GB at
+         the time. A further split of the context banks, or a machine with
+         more memory, is needed.
        * ``olt_codemem``: the first attempt ended its first detailed-route
          iteration with 919 violations (55 minutes, 7.4 GB). The second,
          on a sparser core, had 301 violations at 80 % of that iteration
          after 70 minutes, when the memory limit of the layout runs stopped
          it at 7.75 GB.
-       * ``olt_loop`` (whole): the first attempt reached global routing
-         after 2 h 25 min, with the data inputs of the configuration macros
-         about 415 ps short of hold after the clock tree repair. The second
-         was stopped by the memory limit in detailed placement (82,462
-         instances).
-         It is now laid out by five partitions of 8,880 to 33,913 cells,
-         none laid out yet. A run of ``olt_loop_engine`` to clock tree
-         synthesis left the flops behind its pipeline clock gate out of the
-         tree (sinks 177 to 2,033 ps at BC), so the skew at its macros is
-         not yet fixed.
-       * ``olt_acq`` at ``Cells = 64``: the first attempt stopped in the
-         repair after global routing at -93.3 ps of setup. The second was
-         stopped in global placement to free memory for the smaller units.
-         The engine is now split into four partitions, each below 60,000
-         cells in the flow's synthesis, and none of them has been laid out.
-       * ``olt_ctx`` at ``Lanes = 1``: one attempt, stopped by the memory
-         limit in the placement repair.
+       * ``olt_lane_core``, first attempt: global routing ended with 12
+         overflows at the die edge, where its 5,667 port bits sit
+         (12 % utilization).
 
-       ``olt_ctx`` is now a wrapper and is laid out as ``olt_lane`` and
-       ``olt_ctx_shared``, neither of which has been laid out. Since their
-       layouts, ``olt_time`` holds the block's reset synchronizer and
-       ``olt_dma`` the idle AXI4 read channels, and neither has been laid
-       out again.
-
-       The units above 40,000 cells do not finish in the hours and memory
-       that one layout gets on this machine beside other work. The repair
-       sees one corner's port latency at both corners, and sign-off takes
-       the mean insertion delay without the spread of the tree.
+       The partitions beside the lanes carry 5,600 to 5,800 port bits each,
+       so their die size is set by their edge. Ports that pass between
+       partitions through logic on both sides (the lane kill and frame
+       line, the loop engine's clock-gate enable, the acquisition wake
+       and run signals) get a third of the cycle outside each partition,
+       which no layout checks end to end. The repair sees one corner's port
+       latency at both corners, and sign-off takes the mean insertion delay
+       without the spread of the tree.
    * - Gate-level simulation
      - ``make gates_reduced`` synthesizes the whole ``olt_top`` at
        ``Lanes = 1`` and ``Cells = 64`` as one netlist (297,052 cells), in

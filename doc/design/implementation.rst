@@ -501,20 +501,18 @@ start it with::
    make pnr
    make pnr PNR_UNITS=olt_dma PNR_OUT=build/pnr PNR_CORES=3
 
-``PNR_UNITS`` holds the units that are laid out whole, by default the five
-below 40,000 cells: ``olt_regs``, ``olt_time``, ``olt_dfe``, ``olt_codemem``
-and ``olt_dma``. The flow reads ``rtl/<unit>.f`` with the two macro wrappers,
-synthesizes it with its own Yosys script and the slang front end, places the
-macros, builds the clock tree and routes the unit, repairing timing at the
-slow (WC) and fast (BC) corners. ``PNR_CORES`` sets its threads (2 by
-default). The flow's log is ``$(PNR_OUT)/<unit>.log`` and its reports are in
-``$(PNR_OUT)/reports/asap7/<unit>/base``.
-
-The units above 40,000 cells (``olt_ctx`` with its lanes, ``olt_loop`` and
-``olt_acq``) are not in the default list. ``olt_acq`` is laid out at a
-reduced size of the same RTL (see `Reduced sizes`_ below), ``olt_ctx`` as
-its two partitions (see `Partitions`_), of which ``olt_ctx_shared`` is
-reduced as well, and ``olt_loop`` has no reduced-size configuration.
+``PNR_UNITS`` holds the layouts to run, by default every layout of the
+block: the five units laid out whole (``olt_regs``, ``olt_time``,
+``olt_dfe``, ``olt_codemem`` and ``olt_dma``) and the partitions of
+``olt_ctx``, ``olt_loop`` and ``olt_acq`` (see `Partitions`_ below). The
+flow reads the unit's file list with the two macro wrappers, synthesizes it
+with its own Yosys script and the slang front end, places the macros,
+builds the clock tree and routes the unit, repairing timing at the slow
+(WC) and fast (BC) corners. ``PNR_CORES`` sets its threads (2 by default).
+The flow's log is ``$(PNR_OUT)/<unit>.log`` and its reports are in
+``$(PNR_OUT)/reports/asap7/<unit>/base``. A layout of about 50,000 cells
+needs 18 to 20 GB in detailed routing, so it must run alone on a machine of
+24 GB.
 
 Partitions
 ^^^^^^^^^^
@@ -704,6 +702,55 @@ a load average between 20 and 30. Instances exclude fill and tap cells.
 Insertion delays are the mean, minimum and maximum over the clock sinks.
 The run time is the sum of the flow's steps and the memory the peak of the
 largest step.
+
+Partition layouts
+^^^^^^^^^^^^^^^^^
+
+The partitions were laid out alone or two at a time (two only when both are
+below 30,000 cells) on a machine of 8 cores and 24 GB, with
+``make pnr PNR_UNITS=<unit> PNR_CORES=<threads>`` and other work held to
+two cores and a memory group of 4.5 to 7 GB.
+
+``olt_lane_ctx`` was stopped twice by the machine's memory in detailed
+routing. The first attempt (six threads, 40 % utilization, on the RTL
+before the banks had their own clock gate, with the gated lane clock as a
+second clock port) reached the second router iteration and was killed
+at 18.4 GB, 33 minutes after it started, with 12,046 violations after the first. The
+second (four threads, 30 % utilization) built a tree of 301.53 ps at BC
+(99.10 to 338.75 ps over 10,791 sinks), ended its first router iteration
+with 12,292 violations (mostly end-of-line keep-out and spacing on M2) and
+was killed at 19.7 GB in the second, 53 minutes after it started. Its
+global route had 331,451 um of wire and no overflow. Its memory peak is
+above what one layout can have beside any other work here.
+
+``olt_lane_core`` (first attempt, three threads, 12 % utilization because
+of its 5,667 port bits) built a tree of 366.96 ps at BC (116.25 to
+415.12 ps over 4,505 sinks). After clock tree synthesis its repair left
+-110.8 ps of setup at the output ``s6_refused_o``, which passes through
+logic from the lane's stage-6 flops, and -107.6 ps of hold at flops of
+``u_start_ctrl``. Global routing then ended with 12 overflows (M4 to M7,
+at the die edge) after 30 extra iterations and stopped the flow after 14
+minutes. The next attempt has a layer adjustment of 0.10
+(``ROUTING_LAYER_ADJUSTMENT``) for the partitions beside the lanes.
+
+``olt_acqbuf`` passed sign-off in its first attempt (``make pnr
+PNR_UNITS=olt_acqbuf PNR_CORES=3``, beside ``olt_ctx_shared``): 8,774
+um\ :sup:`2` of cells at 43 % with its 20 ``fakeram7_256x32`` macros placed
+by script, 4,375 and 29 hold buffers after clock tree synthesis and global
+routing, no DRC violation after the detailed route, and 14,419 signal nets
+routed with none unrouted. Its insertion delay was 397.00 ps (66.51 to
+482.67 ps) at WC and 216.27 ps (39.50 to 335.90 ps) at BC over 1,737
+sinks. The worst setup slack was +527.40 ps at WC and +990.68 ps at BC,
+the worst hold slack +70.33 ps and +18.86 ps, with no violating endpoint.
+The run took 34 minutes with a peak of 8.2 GB in the detailed route.
+
+``olt_ctx_shared`` (first attempt, three threads, 40 % utilization) built
+a tree of 346.38 ps at BC (314.32 to 492.28 ps over 4,796 sinks) and added
+7,614 hold buffers after clock tree synthesis. Its global routing, congested
+at the die edge where its 5,783 port bits sit, was still running its extra
+iterations after 95 minutes when the time available ended. The next
+attempt has 30 % utilization and the layer adjustment of 0.10.
+
 
 ``olt_regs`` passed both attempts. The second ran with its own table
 entry, so the repair saw its real fast-corner tree.

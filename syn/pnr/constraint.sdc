@@ -31,6 +31,8 @@ array set io_latency {
   olt_dma,BC 219
   olt_dfe,WC 178
   olt_dfe,BC 105
+  olt_acqbuf,WC 397
+  olt_acqbuf,BC 216
 }
 # olt_acq (64 cells): its first layout's tree after clock tree synthesis was about 690 ps deep
 # at the slow corner; the fast-corner figure is that depth scaled by olt_codemem's fast/slow
