@@ -91,6 +91,22 @@ pnr:
 	  grep -qx "result pass" $$summary || { echo "pnr: $$unit failed sign-off" >&2; exit 1; }; \
 	done
 
+# Sign-off checks of units already routed in PNR_OUT, timed against the present
+# syn/pnr/constraint.sdc in place of the constraints written with each layout, into retime.txt
+.PHONY: pnr_retime
+
+pnr_retime:
+	@set -e; for unit in $(PNR_UNITS); do \
+	  echo "pnr_retime: $$unit against syn/pnr/constraint.sdc, log in $(PNR_OUT)/$$unit.retime.log"; \
+	  summary=$(PNR_OUT)/reports/asap7/$$unit/base/retime.txt; rm -f $$summary; \
+	  $(PNR_FLOW) OLT_UNIT=$$unit OLT_RETIME=1 RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
+	    RUN_LOG_NAME_STEM=retime run > $(PNR_OUT)/$$unit.retime.log 2>&1 || true; \
+	  test -f $$summary || { tail -n 30 $(PNR_OUT)/$$unit.retime.log; \
+	    echo "pnr_retime: no summary for $$unit" >&2; exit 1; }; \
+	  sed "s/^/pnr_retime: $$unit /" $$summary; \
+	  grep -qx "result pass" $$summary || { echo "pnr_retime: $$unit failed" >&2; exit 1; }; \
+	done
+
 # Clock tree spread by kind of sink, with hold at the macros, after clock tree synthesis
 # (pnr_tree), and pin density per die edge after placement (pnr_pins), of units whose flow has
 # reached that step in PNR_OUT

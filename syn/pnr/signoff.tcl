@@ -2,12 +2,24 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 source $::env(OLT_PNR_DIR)/tree.tcl
-load_design 6_final.odb 6_final.sdc
+
+# With OLT_RETIME set, time the layout against the present constraint file in place of the one
+# that the flow wrote with it, and write retime.txt and its reports beside the sign-off files
+set retime [expr {[info exists ::env(OLT_RETIME)] && $::env(OLT_RETIME) ne "0"}]
+set stem [expr {$retime ? "retime" : "signoff"}]
+if {$retime} {
+  source_env_var_if_exists PLATFORM_TCL
+  source $::env(SCRIPTS_DIR)/read_liberty.tcl
+  read_db {*}[hier_options] $::env(RESULTS_DIR)/6_final.odb
+  read_sdc $::env(SDC_FILE)
+} else {
+  load_design 6_final.odb 6_final.sdc
+}
 set_propagated_clock [all_clocks]
 source $::env(PLATFORM_DIR)/setRC.tcl
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
-set summary [file join $::env(REPORTS_DIR) signoff.txt]
+set summary [file join $::env(REPORTS_DIR) $stem.txt]
 set out [open $summary w]
 set pass 1
 
@@ -18,6 +30,48 @@ proc note {out text} {
 
 proc is_number {value} {
   return [string is double -strict $value]
+}
+
+# Check that every port delay entry of this unit reached its ports, as written back by the
+# timer. A later entry on the same port overrides an earlier one.
+if {$retime} {
+  note $out "constraints $::env(SDC_FILE)"
+  set written [file join $::env(REPORTS_DIR) retime.sdc]
+  write_sdc -no_timestamp $written
+  set pattern {^set_(input|output)_delay (\S+) -clock \[get_clocks \{clk_io\}\] -max }
+  append pattern {-add_delay \[get_ports \{(.+)\}\]$}
+  set applied [dict create]
+  set handle [open $written r]
+  foreach line [split [read $handle] "\n"] {
+    if {[regexp $pattern $line -> kind delay port]} {
+      dict set applied "$kind $port" $delay
+    }
+  }
+  close $handle
+  set expected [dict create]
+  set entries 0
+  foreach entry $port_delays {
+    lassign $entry unit port direction delay reason
+    if {$unit ne $::env(DESIGN_NAME)} {
+      continue
+    }
+    incr entries
+    set kind [expr {$direction eq "in" ? "input" : "output"}]
+    foreach pin [get_ports $port] {
+      dict set expected "$kind [get_full_name $pin]" $delay
+    }
+  }
+  set missed 0
+  dict for {key delay} $expected {
+    if {![dict exists $applied $key] || abs([dict get $applied $key] - $delay) > 0.01} {
+      note $out "port delay not applied: $key table $delay"
+      incr missed
+    }
+  }
+  note $out "port entries $entries ports [dict size $expected] not applied $missed"
+  if {$missed != 0} {
+    set pass 0
+  }
 }
 
 # Count the violations of the router's last iteration
@@ -96,7 +150,7 @@ foreach name $::env(CORNERS) {
   note $out [format "%s insertion delay mean %.2f ps min %.2f ps max %.2f ps sinks %d of %d" \
     $name $mean $low $high $count $sink_count]
   report_clock_latency -clocks clk -scenes $name \
-    > [file join $::env(REPORTS_DIR) signoff_${name}_latency.rpt]
+    > [file join $::env(REPORTS_DIR) ${stem}_${name}_latency.rpt]
 
   # Time the ports of this corner against its own insertion delay
   if {[llength $clk_io] == 0} {
@@ -132,7 +186,7 @@ foreach name $::env(CORNERS) {
       set pass 0
     }
     report_checks -path_delay $delay -corner $name -group_path_count 1 -sort_by_slack \
-      -fields {slew cap fanout} > [file join $::env(REPORTS_DIR) signoff_${name}_${check}.rpt]
+      -fields {slew cap fanout} > [file join $::env(REPORTS_DIR) ${stem}_${name}_${check}.rpt]
   }
 }
 
