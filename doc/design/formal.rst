@@ -5,7 +5,8 @@ The units whose faults are hardest to reach in simulation carry formal
 proofs: the code SRAM arbiter and port, the APB path to the code SRAM, the
 acquisition replica FIFO, the register file, the front-end requantizer, the
 tracking dump queue, the DMA rings with their record sources and AXI
-write manager, and the acquisition hand-off against APB register writes.
+write manager, the acquisition hand-off against APB register writes, and the
+sample count of the time base.
 Each property is written twice. A proof harness in
 ``dv/formal/*_fv.sv`` instantiates the unit, constrains its inputs with
 assumptions and states the property as a clocked assertion of one
@@ -95,7 +96,8 @@ Engines
    * - ``smtbmc bitwuzla``
      - k-induction of depth 4 for the AXI address properties and of depth 6
        for the measurement record split, which carry 40-bit address
-       arithmetic that ``pdr`` handles slowly
+       arithmetic that ``pdr`` handles slowly, and of depth 5 for the time
+       base, whose 64-bit count ``pdr`` had not proved after 600 s
    * - ``abc bmc3``
      - The bounded proofs of the dump queue (12 cycles from reset with two
        lanes, and 11 cycles from reset as the small queue), which
@@ -653,6 +655,69 @@ runs in the same call.
      - Reached at steps 6, 9, 5, 6, 10, 15 and 5
      - 112 s
      - ``formal``
+   * - ``tb_count_zero_a``, ``tb_count_step_a``, ``tb_count_hold_a``
+     - Time base
+     - The sample count is zero in the first frame after the enable, steps
+       by exactly one (modulo 2\ :sup:`64`) into every later frame across
+       every carry, and holds for the rest of the frame
+     - bitwuzla
+     - k-induction, 5
+     - Pass
+     - 14 s
+     - ``formal``
+   * - ``tb_count_frame_a``, ``tb_slot_a``
+     - Time base
+     - The count and the slot are the frame and slot of the cycle on a grid
+       that starts with the first band-0 strobe after the enable
+     - bitwuzla
+     - k-induction, 5
+     - Pass
+     - 14 s
+     - ``formal``
+   * - ``tb_count_lo_a``, ``tb_count_hi_a``
+     - Time base
+     - A ``COUNT_LO`` read returns bits 31:0 of the frame of its answer cycle,
+       and a ``COUNT_HI`` read returns bits 63:32 of the frame of the last
+       ``COUNT_LO`` read, so the two words form one count across the carry
+       between them
+     - bitwuzla
+     - k-induction, 5
+     - Pass
+     - 14 s
+     - ``formal``
+   * - ``tb_frame_count_a``, ``tb_frame_stopped_a``
+     - Time base
+     - The lanes see frame ``n`` with count ``n`` from the cycle in which
+       frame ``n + 2`` starts, 24 cycles after its own start, and see no
+       frame while the time base is stopped
+     - bitwuzla
+     - k-induction, 5
+     - Pass
+     - 14 s
+     - ``formal``
+   * - ``tb_mark_count_a``
+     - Time base
+     - A time mark is raised 3 cycles after the input was first seen high,
+       only when the time base ran in that cycle and the two after it, and
+       holds that cycle's frame and slot
+     - bitwuzla
+     - k-induction, 5
+     - Pass
+     - 14 s
+     - ``formal``
+   * - ``tb_count_next_a``, ``tb_count_quarters_a``, ``tb_raw_count_a``,
+       ``tb_count_hi_match_a``, ``tb_grid_match_a``
+     - Time base
+     - Auxiliary invariants for the induction. The next count equals the
+       count plus one from slot 4 on (the design's own ``count_next_a``),
+       and in slots 1 to 3 its stepped quarters and their carry do. The
+       raw stage, the captured ``COUNT_HI`` and the lock and slot registers
+       match the grid
+     - bitwuzla
+     - k-induction, 5
+     - Pass
+     - 14 s
+     - ``formal``
 
 The task times are those of the ``formal_proofs`` printout, except for the
 replica rows, which give the CPU time of the task because the machine was
@@ -688,6 +753,11 @@ took 321 s against its 24 s in the run above.
 The rows of ``ho_pool_write_gap_a`` and of the hand-off covers give the task
 times of a later ``make formal_handoff`` on two shared cores, which passed
 all 25 hand-off properties and the bench.
+
+The time base rows give the task time of ``python3 dv/formal/run_formal.py
+olt_time`` on two shared cores, which passed all 15 properties in 14 s of
+wall time and about 7 s of CPU time. The full ``make formal`` has not been
+run since the time base task was added.
 
 Bounds at the ports
 ~~~~~~~~~~~~~~~~~~~
@@ -824,6 +894,19 @@ testbenches apply resets in mid-run.
        responsibility and are not covered.
    * - Requantizer
      - None. Thresholds are free.
+   * - Time base
+     - The whole ``olt_time`` with free sample strobes, front-end returns,
+       register requests and time-mark input. Register addresses are word
+       aligned. ``enable_i`` (``CTRL.ENABLE``) is low while the block is in
+       reset and in the first cycle after it, because ``olt_regs`` shares
+       the block reset and sets the bit at the earliest from a write in that
+       cycle. Without that, a time-mark input held high through reset is
+       taken as an edge in the first cycle after it, whereas the interface
+       places the edge before frame 0. The count is read from the
+       design's ``count_q`` and the time-mark capture from its registers.
+       The PPS and epoch sequences, the slip counters and the frame's
+       samples are not checked. The undefined positions of the count's
+       quarter select are left free (``setundef -anyseq``).
    * - DMA ring
      - Both ring instances (``prove`` for the dump ring, ``meas`` for the
        measurement ring). ``SIZE`` is 0 or 2 to 5. ``BASE`` and ``SIZE``
@@ -924,6 +1007,9 @@ the harnesses in these points:
 - The harness-only invariants (``cm_shadow_room_a``, ``dma_tally_match_a``,
   ``dma_slot_match_a``, ``dma_split_slot_a``, ``dma_split_follow_a``) have
   no twin.
+- The time base properties have no twin checker yet. Only the design's own
+  ``count_next_a`` runs in simulation, in every test that has the time
+  base.
 
 To show that the bound checkers are active, the deliberate test bugs below
 were each applied once to a copy of ``rtl`` and run with
@@ -1009,6 +1095,19 @@ that the new proofs can fail:
        before this change)
      - ``arb_apb_wait_a`` fails at step 10 and ``apb_code_stall_a`` at
        step 18
+   * - ``olt_time.sv``
+     - No carry into bits 47:32 of the next count (the carry between the
+       two register words)
+     - Induction fails on ``tb_count_quarters_a``, and with that invariant
+       removed on ``tb_count_next_a``. The base case passes, because the
+       carry is 2\ :sup:`32` frames from reset
+   * - ``olt_time.sv``
+     - ``COUNT_HI`` reads the live upper half instead of the captured one
+     - Induction fails on ``tb_count_hi_a``
+   * - ``olt_time.sv``
+     - The raw stage takes the next count instead of the count
+     - Induction fails on ``tb_raw_count_a`` (the base case of 5 cycles
+       ends before the first frame reaches the lanes)
    * - ``olt_dump_queue.sv``
      - Lanes of one head entry read highest first
      - ``abc bmc3`` finds a failure in 12 s, after which SymbiYosys stops
@@ -1108,3 +1207,7 @@ Not done
   had not finished on either size after several minutes when it was tried,
   and k-induction was not tried. The drain bound of the full queue has no
   proof (see the assumptions above).
+- The time base proof ends at the ports of ``olt_time``. That the channels
+  and the measurement latch carry the frame's count into dump and
+  measurement records is checked only by the tests, and the PPS and epoch
+  comparisons against the count are not proved.
