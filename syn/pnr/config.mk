@@ -109,6 +109,14 @@ export MACRO_PLACE_HALO = 2 2
 # ran that long.
 OLT_MACRO_SCRIPT_UNITS = olt_dma olt_loop_engine olt_acq olt_acqbuf olt_ctx olt_lane_core olt_ctx_shared
 export MACRO_PLACEMENT_TCL = $(if $(filter $(OLT_UNIT),$(OLT_MACRO_SCRIPT_UNITS)),$(OLT_ROOT)/syn/pnr/macros_left.tcl)
+# The first global route of olt_loop_engine, with its 18 register files in four columns from the
+# left edge, kept about 6,300 overflowed tiles over the columns through 20 extra iterations: every
+# pin sits on a macro's left edge, so the nets of the three left columns crossed the others on M6.
+# Its columns go to both edges with their pins facing the core, 10 um apart.
+OLT_MACRO_SIDES_olt_loop_engine = both
+OLT_MACRO_CHANNEL_olt_loop_engine = 10
+export OLT_MACRO_SIDES = $(or $(OLT_MACRO_SIDES_$(OLT_UNIT)),left)
+export OLT_MACRO_CHANNEL = $(or $(OLT_MACRO_CHANNEL_$(OLT_UNIT)),0)
 
 # Clock tree
 # The macros have no insertion delay and their clock pins sit behind the halos of the scripted
