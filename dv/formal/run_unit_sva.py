@@ -120,27 +120,19 @@ def main():
 
     benches = []
 
-    # Check the DMA bench with the ring, write manager and record checkers
-    if args.bench in ("dma", "all"):
+    # Check the DMA bench with the ring, write manager and record checkers, and the platform bench
+    # with the arbiter, code SRAM and register file checkers
+    for name, run_bench in (("dma", run_dma), ("platform", run_platform)):
+        if args.bench not in (name, "all"):
+            continue
         if own_runs:
-            benches.append(("dma", build_dir / "dma"))
-            results.extend(run_dma(args, build_dir, rtl))
+            benches.append((name, build_dir / name))
+            results.extend(run_bench(args, build_dir, rtl))
         else:
-            checks, folder = read_stage("dma", record, reason, args.seed, test_build)
+            checks, folder = read_stage(name, record, reason, args.seed, test_build)
             results.extend(checks)
             if folder:
-                benches.append(("dma", folder))
-
-    # Check the platform bench with the arbiter, code SRAM and register file checkers
-    if args.bench in ("platform", "all"):
-        if own_runs:
-            benches.append(("platform", build_dir / "platform"))
-            results.extend(run_platform(args, build_dir, rtl))
-        else:
-            checks, folder = read_stage("platform", record, reason, args.seed, test_build)
-            results.extend(checks)
-            if folder:
-                benches.append(("platform", folder))
+                benches.append((name, folder))
 
     # Build the hand-off bench with its ownership checker
     if args.bench in ("handoff", "all"):
@@ -189,48 +181,33 @@ def run_dma(args, build_dir, rtl):
     return results
 
 
-def run_platform(args, build_dir, rtl):
+def run_binary(args, build_dir, rtl, name, label, sources, top):
+    # Build a bench that Verilator runs alone, then run it at the seed and read its verdict
     results = []
-    print("formal_unit_sva: building the platform bench", flush=True)
-    sources = [s.replace("rtl/", f"{rtl}/", 1) if s.startswith("rtl/") else s
-               for s in PLATFORM_SOURCES]
-    platform_obj = build_dir / "platform"
+    print(f"formal_unit_sva: building the {label} bench", flush=True)
+    sources = [s.replace("rtl/", f"{rtl}/", 1) if s.startswith("rtl/") else s for s in sources]
+    obj = build_dir / name
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "-O1", "-j", "2", "--Mdir", str(platform_obj), "-o",
-               "olt_platform_tb", "--top-module", "olt_platform_tb", f"-I{rtl}/common"] + sources
-    if build(command, build_dir / "platform_build.log"):
-        results.append(run("platform", [str(platform_obj / "olt_platform_tb"),
-                                        f"+verilator+seed+{args.seed}",
-                                        "+verilator+error+limit+20"],
-                           build_dir / "platform.log",
+               "-Wno-style", "-O1", "-j", "2", "--Mdir", str(obj), "-o", top, "--top-module", top,
+               f"-I{rtl}/common"] + sources
+    if build(command, build_dir / f"{name}_build.log"):
+        results.append(run(name, [str(obj / top), f"+verilator+seed+{args.seed}",
+                                  "+verilator+error+limit+20"],
+                           build_dir / f"{name}.log",
                            lambda text: re.search(r"^PASS", text, re.M) is not None))
     else:
-        print("formal_unit_sva: platform bench build failed")
+        print(f"formal_unit_sva: {label} bench build failed")
         results.append(False)
 
     return results
+
+
+def run_platform(args, build_dir, rtl):
+    return run_binary(args, build_dir, rtl, "platform", "platform", PLATFORM_SOURCES, "olt_platform_tb")
 
 
 def run_handoff(args, build_dir, rtl):
-    results = []
-    print("formal_unit_sva: building the hand-off bench", flush=True)
-    sources = [s.replace("rtl/", f"{rtl}/", 1) if s.startswith("rtl/") else s
-               for s in HANDOFF_SOURCES]
-    handoff_obj = build_dir / "handoff"
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "-O1", "-j", "2", "--Mdir", str(handoff_obj), "-o",
-               "olt_handoff_tb", "--top-module", "olt_handoff_tb", f"-I{rtl}/common"] + sources
-    if build(command, build_dir / "handoff_build.log"):
-        results.append(run("handoff", [str(handoff_obj / "olt_handoff_tb"),
-                                       f"+verilator+seed+{args.seed}",
-                                       "+verilator+error+limit+20"],
-                           build_dir / "handoff.log",
-                           lambda text: re.search(r"^PASS", text, re.M) is not None))
-    else:
-        print("formal_unit_sva: hand-off bench build failed")
-        results.append(False)
-
-    return results
+    return run_binary(args, build_dir, rtl, "handoff", "hand-off", HANDOFF_SOURCES, "olt_handoff_tb")
 
 
 if __name__ == "__main__":
