@@ -13,7 +13,10 @@ expression, which SymbiYosys reads through ``read_slang``. The same property
 is written as a concurrent assertion in a checker module
 (``dv/formal/olt_unit_sva.sv``, ``dv/formal/dma_bind.sv``,
 ``dv/formal/dma_record_bind.sv`` and ``dv/formal/olt_handoff_sva.sv``),
-bound into the unit and run by Verilator on the unit testbenches.
+bound into the unit and run by Verilator on the unit testbenches. The
+hand-off harness and its checker take the expected pool bits and channel
+ownership from one reference module (``dv/formal/olt_handoff_ref.sv``), so
+the proof and the simulation compare the design against the same rules.
 
 Running the proofs
 ~~~~~~~~~~~~~~~~~~

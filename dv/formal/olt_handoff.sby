@@ -15,7 +15,7 @@ prove: abc orpos; pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS --top olt_handoff_fv -I rtl/common rtl/olt_pkg.sv rtl/track/olt_track_pkg.sv rtl/track/olt_ctx_csr.sv rtl/track/olt_handoff.sv rtl/track/olt_ctx_flags.sv dv/formal/olt_handoff_slice.sv dv/formal/olt_handoff_fv.sv
+read_slang -DSYNTHESIS --top olt_handoff_fv -I rtl/common rtl/olt_pkg.sv rtl/track/olt_track_pkg.sv rtl/track/olt_ctx_csr.sv rtl/track/olt_handoff.sv rtl/track/olt_ctx_flags.sv dv/formal/olt_handoff_slice.sv dv/formal/olt_handoff_ref.sv dv/formal/olt_handoff_fv.sv
 prep -top olt_handoff_fv
 # The vector word write shifts in undefined bits that it never keeps
 techmap t:$shiftx
@@ -29,4 +29,5 @@ rtl/track/olt_ctx_csr.sv rtl/track/olt_ctx_csr.sv
 rtl/track/olt_handoff.sv rtl/track/olt_handoff.sv
 rtl/track/olt_ctx_flags.sv rtl/track/olt_ctx_flags.sv
 dv/formal/olt_handoff_slice.sv dv/formal/olt_handoff_slice.sv
+dv/formal/olt_handoff_ref.sv dv/formal/olt_handoff_ref.sv
 dv/formal/olt_handoff_fv.sv dv/formal/olt_handoff_fv.sv

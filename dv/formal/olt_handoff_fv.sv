@@ -105,61 +105,68 @@ module olt_handoff_fv
     assume (rst_ni == !first_q);
   end
 
-  // Decode the register accesses that the proof follows
+  // Follow the register accesses, the pool bits and each hand-off
   logic csr_open_q;
-  logic csr_ready_q;
-  olt_csr_req_t csr_req_q;
   logic csr_first;
   logic pool_word_write;
-  logic [1:0] pool_word;
   logic desc_access;
   logic [ApbAddrWidth-1:0] desc_offset;
   logic [ChannelWidth-1:0] desc_channel;
-  logic [2:0] pool_write_age_q;
-
-  assign csr_first = csr_req_i.valid && !csr_open_q;
-  assign pool_word = csr_req_i.addr[3:2];
-  assign pool_word_write = csr_first && csr_req_i.write && csr_req_i.addr[ApbAddrWidth-1:4] ==
-      (CtxBase[ApbAddrWidth-1:4] + 1'b1) && pool_word != 2'd3;
-  assign desc_offset = csr_req_i.addr - DescBase;
-  assign desc_access = csr_req_i.addr >= DescBase &&
-      desc_offset < ApbAddrWidth'(NumChannels) * DescStride;
-  assign desc_channel = desc_offset[ChannelWidth+6:7];
-
-  // Pool bits as the register rules give them
+  logic desc_write_q;
+  logic [ChannelWidth-1:0] desc_channel_q;
   channel_set_t ref_pool_q;
-  channel_set_t ref_pool_d;
-  channel_set_t pool_set;
-  channel_set_t pool_cleared;
-  logic [3*32-1:0] pool_padded;
-
-  always_comb begin
-    pool_padded = (3 * 32)'(ref_pool_q);
-    pool_padded[32*pool_word+:32] = csr_req_i.wdata;
-    ref_pool_d = pool_word_write ? pool_padded[NumChannels-1:0] : ref_pool_q;
-    pool_set = pool_word_write ? ref_pool_d & ~ref_pool_q : '0;
-    pool_cleared = pool_word_write ? ref_pool_q & ~ref_pool_d : '0;
-    if (handoff_we) begin
-      ref_pool_d[handoff_channel] = 1'b0;
-    end
-  end
-
-  // Follow each hand-off from its take to its answer
-  logic handoff_open_q;
-  logic handoff_take;
-  channel_set_t pool_flat;
   channel_set_t idle_now;
+  logic handoff_open_q;
   channel_set_t snap_q;
   channel_set_t apb_cleared_q;
   channel_set_t owned_q;
   logic kill_seen_q;
   logic loaded_q;
   logic [ChannelWidth-1:0] loaded_channel_q;
+  logic owner_now;
+  logic [ChannelWidth-1:0] owner_channel;
+
+  olt_handoff_ref u_ref (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .kill_i             (kill_i),
+      .starting_i         (starting_i),
+      .active_i           (active_i),
+      .go_pend_i          (go_pend),
+      .csr_req_i          (csr_req_i),
+      .csr_rsp_i          (csr_rsp),
+      .handoff_req_i      (handoff_req),
+      .handoff_rsp_i      (handoff_rsp),
+      .handoff_we_i       (handoff_we),
+      .handoff_channel_i  (handoff_channel),
+      .csr_open_o         (csr_open_q),
+      .csr_first_o        (csr_first),
+      .pool_word_write_o  (pool_word_write),
+      .desc_access_o      (desc_access),
+      .desc_offset_o      (desc_offset),
+      .desc_channel_o     (desc_channel),
+      .desc_write_o       (desc_write_q),
+      .desc_last_channel_o(desc_channel_q),
+      .ref_pool_o         (ref_pool_q),
+      .idle_o             (idle_now),
+      .handoff_open_o     (handoff_open_q),
+      .snap_o             (snap_q),
+      .apb_cleared_o      (apb_cleared_q),
+      .owned_o            (owned_q),
+      .kill_seen_o        (kill_seen_q),
+      .loaded_o           (loaded_q),
+      .loaded_channel_o   (loaded_channel_q),
+      .owner_now_o        (owner_now),
+      .owner_channel_o    (owner_channel)
+  );
+
+  // Keep what the assumptions and the bounds look back on
+  logic csr_ready_q;
+  olt_csr_req_t csr_req_q;
+  logic [2:0] pool_write_age_q;
   logic load_last_q;
   logic [ChannelWidth-1:0] load_last_channel_q;
-  logic desc_write_q;
   logic ctrl_go_q;
-  logic [ChannelWidth-1:0] desc_channel_q;
   logic [$clog2(ReadyCycles+1)-1:0] ready_count_q;
   logic [$clog2(PortWait+2)-1:0] port_wait_q;
   logic [$clog2(AnswerBound+2)-1:0] answer_wait_q;
@@ -169,55 +176,17 @@ module olt_handoff_fv
   logic [NumLanes-1:0] take_go_q;
   logic [SlotWidth-1:0] slot_q;
   channel_set_t busy_q;
+  channel_set_t pool_flat;
 
-  assign handoff_take = handoff_valid_i && !handoff_open_q && !kill_i;
-  assign idle_now = ~(go_pend | starting_i | active_i);
   assign pool_flat = pool;
-
-  // The hand-off owns the lowest pooled idle channel of its take from the take until that
-  // channel's GO is pending, or until a soft reset or an answer without a load
-  logic owner_open_q;
-  logic owner_now;
-  channel_set_t take_free;
-  channel_set_t owner_set;
-  channel_set_t go_flat;
-  logic [ChannelWidth-1:0] owner_channel;
-
-  assign take_free = ref_pool_q & idle_now;
-  assign owner_set = handoff_take ? take_free : snap_q;
-  assign go_flat   = go_pend;
-
-  always_comb begin
-    owner_channel = '0;
-    for (int c = NumChannels - 1; c >= 0; c--) begin
-      if (owner_set[c]) begin
-        owner_channel = ChannelWidth'(c);
-      end
-    end
-  end
-
-  assign owner_now = !kill_i && (handoff_take ? take_free != '0 :
-      owner_open_q && !(loaded_q && go_flat[owner_channel]));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      csr_open_q <= 1'b0;
       csr_ready_q <= 1'b0;
-      ref_pool_q <= '0;
       pool_write_age_q <= '0;
-      handoff_open_q <= 1'b0;
-      snap_q <= '0;
-      apb_cleared_q <= '0;
-      owned_q <= '0;
-      kill_seen_q <= 1'b0;
-      loaded_q <= 1'b0;
-      loaded_channel_q <= '0;
       load_last_q <= 1'b0;
       load_last_channel_q <= '0;
-      desc_write_q <= 1'b0;
       ctrl_go_q <= 1'b0;
-      desc_channel_q <= '0;
-      owner_open_q <= 1'b0;
       ready_count_q <= '0;
       port_wait_q <= '0;
       answer_wait_q <= '0;
@@ -228,39 +197,14 @@ module olt_handoff_fv
       slot_q <= '0;
       busy_q <= '0;
     end else begin
-      csr_open_q  <= csr_req_i.valid && !csr_rsp.ready;
       csr_ready_q <= csr_rsp.ready;
       csr_req_q   <= csr_req_i;
-      ref_pool_q  <= ref_pool_d;
       pool_write_age_q <= {pool_write_age_q[1:0], pool_word_write};
       if (csr_first) begin
-        desc_write_q <= csr_req_i.write && desc_access;
         ctrl_go_q <= csr_req_i.write && desc_access && desc_offset[6:2] == '0 && csr_req_i.wdata[0];
-        desc_channel_q <= desc_channel;
-      end
-      owner_open_q <= owner_now && !(handoff_rsp.done && !handoff_rsp.ok);
-
-      // Hand-off take, loads and answer
-      if (handoff_take) begin
-        handoff_open_q <= 1'b1;
-        snap_q <= ref_pool_q & idle_now;
-        apb_cleared_q <= pool_cleared;
-        kill_seen_q <= 1'b0;
-        loaded_q <= 1'b0;
-      end else begin
-        apb_cleared_q <= apb_cleared_q | pool_cleared;
-        kill_seen_q   <= kill_seen_q || kill_i;
-      end
-      if (handoff_rsp.done) begin
-        handoff_open_q <= 1'b0;
-      end
-      if (handoff_we) begin
-        loaded_q <= 1'b1;
-        loaded_channel_q <= handoff_channel;
       end
       load_last_q <= handoff_we;
       load_last_channel_q <= handoff_channel;
-      owned_q <= (owned_q & ~pool_set) | (handoff_we ? channel_set_t'(1) << handoff_channel : '0);
 
       // Waits of the shadow port and of the answer
       if (ready_count_q != ($clog2(ReadyCycles + 1))'(ReadyCycles)) begin

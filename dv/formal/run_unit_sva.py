@@ -28,7 +28,8 @@ PLATFORM_SOURCES = [
 HANDOFF_SOURCES = [
     "rtl/olt_pkg.sv", "rtl/track/olt_track_pkg.sv", "rtl/track/olt_ctx_csr.sv",
     "rtl/track/olt_handoff.sv", "rtl/track/olt_ctx_flags.sv", "dv/formal/olt_handoff_slice.sv",
-    "dv/formal/olt_handoff_sva.sv", "dv/formal/handoff_bind.sv", "dv/formal/olt_handoff_tb.sv",
+    "dv/formal/olt_handoff_ref.sv", "dv/formal/olt_handoff_sva.sv", "dv/formal/handoff_bind.sv",
+    "dv/formal/olt_handoff_tb.sv",
 ]
 
 FAILED = re.compile(r"[Aa]ssertion (?:failed in |)([\w.\[\]]*\w_a\b)")
