@@ -101,7 +101,6 @@ module olt_dma_axi_fv
   assign b_take  = m_axi_bvalid_i && bready;
 
   // Record each grant's ring, length and last flag in grant order
-  // Record each grant's ring, length and last flag in grant order
   logic [Slots-1:0] ring_q;
   logic [Slots-1:0] last_q;
   logic [Slots-1:0][LenWidth-1:0] len_q;
