@@ -957,7 +957,7 @@ default delays because one end is registered.
    * - Bank controls of stages 0 and 6
      - ``olt_lane_core.s0_valid_o``, ``s6_refused_o`` to ``olt_lane_ctx``
      - 73, 361 to 236, 334
-     - Outputs 830, inputs 1,400 and 1,390
+     - Outputs 830 and 1,070, inputs 1,400 and 1,150
    * - Lane dumps
      - ``olt_lane_core.dump_valid_o`` to ``olt_ctx_shared``
      - 206 to 467
@@ -1000,15 +1000,15 @@ default delays because one end is registered.
      - 244 to 925, 397 to 155, 114 to 156, 305 to 103
      - Outputs 1,670, 870 and 910, inputs 550, 1,350, 680 and 1,310
    * - Acquisition wake
-     - ``olt_acq_cells.array_idle_o``, ``replay_idle_o`` through
+     - ``olt_acq_feed.array_idle_o``, ``replay_idle_o`` through
        ``olt_acq_control.peak_wake_o`` to ``olt_peak.wake_i``
      - 260, 59 through, 280
-     - Outputs 1,290, inputs 940 and 930, output 980, input 1,250
+     - Outputs 1,290, inputs 923 and 930, output 963, input 1,250
    * - Array run
-     - ``olt_acq_control.array_run_o`` to the gate logic of
-       ``olt_acq_cells``
+     - ``olt_acq_control.array_run_o`` through the gate logic of
+       ``olt_acq_feed`` to the clock gates of ``olt_acq_chain``
      - 402 to 102
-     - Output 810, input 1,410
+     - Output 1,010, input 1,210, output 650, input 1,563
    * - Capture and snapshot read
      - ``olt_acq_control`` ``rd_en_o``, ``busy_o``, ``cap_len_o``,
        ``refused_o`` to ``olt_acqbuf``
@@ -1018,7 +1018,7 @@ default delays because one end is registered.
      - ``olt_peak.ho_busy_o``, ``ho_done_o``, ``ho_ok_o`` to
        ``olt_acq_control``, on as ``handoff_fail_o``
      - 214 to 88, 108 to 46 through
-     - Output 990, inputs 1,230, 990 and 1,010, output 930
+     - Output 990, inputs 1,230, 990 and 1,010, output 780
    * - APB request valid
      - ``olt_regs.<unit>_csr_req_o[53]`` to ``csr_req_i[53]`` of each unit
      - 79 to 283 from the pins, 176 to 576
@@ -1041,12 +1041,81 @@ default delays because one end is registered.
      - ``epoch_drop_o``, ``done_o``, ``handoff_fail_o`` to
        ``olt_regs.irq_event_i``
      - 411, 273, 46 to 55
-     - Outputs 780, 1,000 and 930, input 1,440
+     - Outputs 780, 1,000 and 780, input 1,440
    * - Soft reset and busy
      - ``olt_regs.srst_req_o`` through ``olt_ctx_shared`` as the kill, and
        ``srst_busy_o`` of three units to ``olt_regs``
      - 110, 275 through; 198 to 389
      - Input 610 of ``olt_ctx_shared``, output 1,490, input 760
+
+Four nets were split again after the routed partitions were timed against
+the table with ``make pnr_retime PNR_UNITS=<unit> PNR_OUT=build/pnr``. Each
+sum stays at 2,213 ps or more, and each partition that passes a net on
+keeps its share.
+
+* The refusal of stage 6 reaches every bank flop of ``olt_lane_ctx_acc``
+  and ``olt_lane_ctx_dyn`` through a buffer tree of about 600 ps, so 240 ps
+  moved from ``olt_lane_core.s6_refused_o`` (830 to 1,070) to the bank
+  inputs (1,390 to 1,150). ``make ports`` then gives ``olt_lane_core``
+  +189.3 ps on that output, on the path from ``stage_slot_i``.
+* The array run of ``olt_acq_chain`` ends at the enable of its clock gate,
+  whose clock pin is at the root of the tree (about 6 ps) while the port
+  clock carries the mean insertion delay (216 ps), so no layout of the
+  chain can recover the difference. Its input went from 1,760 to 1,563 ps
+  and the output of ``olt_acq_control`` from 810 to 1,010 ps. The feed's
+  input and output moved by 200 ps each, so its own 203 ps are unchanged.
+  The old pair between the feed and the chain added up to 2,210 ps.
+* The hand-off failure event passes ``olt_acq_control`` in about 176 ps,
+  more than its 143 ps share. Its output delay went from 930 to 780 ps,
+  which gives the 1,440 ps interrupt input of ``olt_regs`` a sum of
+  2,220 ps.
+* The peak wake took the 17 ps spare at each of its two boundaries
+  (``array_idle_i`` 940 to 923, ``peak_wake_o`` 980 to 963), so both pairs
+  add up to exactly 2,213 ps.
+
+.. list-table:: Worst slack of the routed partitions against the table, ``make pnr_retime PNR_UNITS=<unit> PNR_OUT=build/pnr``
+   :header-rows: 1
+   :widths: 22 26 26 14 12
+
+   * - Partition
+     - Setup WC before the new split (ps, endpoints)
+     - Setup WC / BC after (ps)
+     - Hold WC / BC (ps)
+     - Result
+   * - ``olt_lane_ctx_acc``
+     - -162.58, 660
+     - +77.42 / +495.92
+     - +59.81 / +19.46
+     - pass
+   * - ``olt_lane_ctx_dyn``
+     - -45.27, 177
+     - +67.24 / +353.61
+     - +62.42 / +20.31
+     - pass
+   * - ``olt_acq_control``
+     - -33.39, 2
+     - +2.61 / +104.28
+     - +65.29 / +18.39
+     - pass
+   * - ``olt_acq_feed``
+     - +52.74, 0
+     - +52.74 / +134.27
+     - +59.70 / +15.18
+     - pass
+   * - ``olt_acq_chain``
+     - -35.00, 1
+     - +162.00 / +330.27
+     - +57.15 / +17.42
+     - pass
+
+After the new split the worst path of ``olt_acq_control`` runs from
+``csr_req_i[53]`` into ``u_csr.ho_channel_q[3]`` (+2.61 ps), a port that
+kept its entry. Its changed ports have +20.75 ps (``array_idle_i`` to
+``peak_wake_o``), +116.61 ps (``ho_done_i`` to ``handoff_fail_o``) and
++618.96 ps (``array_run_o``). The worst path of ``olt_lane_ctx_dyn`` now
+starts at ``s0_valid_i``, and ``s6_refused_i`` has +194.73 ps there. The
+other partitions were not timed again, because none of their entries
+changed. ``olt_lane_core`` and ``olt_peak`` have no routed layout yet.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1079,8 +1148,9 @@ route was paused to keep the machine's memory free for
 The port delays differ between the layouts. Every layout in the table
 except ``olt_loop_filter`` was made with a third of the cycle outside every
 port, before the entries of `Ports with logic on both sides`_ were in
-``syn/pnr/constraint.sdc``, and has not been timed against them. Sign-off
-reads the constraints that the flow wrote with the layout. ``olt_time`` was
+``syn/pnr/constraint.sdc``. Sign-off reads the constraints that the flow
+wrote with the layout, and `Ports with logic on both sides`_ gives five of
+these layouts timed against the table. ``olt_time`` was
 laid out before its last read data change, and the others on the present
 RTL.
 

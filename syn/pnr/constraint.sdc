@@ -108,10 +108,10 @@ set port_delays {
   {olt_dma rec_ready_o out 1670 "record ready, into the update and record stage of olt_loop_engine"}
   {olt_lane_ctx_dyn kill_i in 1320 "lane kill formed from the soft reset in olt_ctx_shared"}
   {olt_lane_ctx_dyn s0_valid_i in 1400 "stage 0 valid formed from the frame valid and the kill in olt_lane_core"}
-  {olt_lane_ctx_dyn s6_refused_i in 1390 "start refusal of stage 6, compared in olt_lane_core"}
+  {olt_lane_ctx_dyn s6_refused_i in 1150 "start refusal of stage 6, compared in olt_lane_core"}
   {olt_lane_ctx_acc kill_i in 1320 "lane kill formed from the soft reset in olt_ctx_shared"}
   {olt_lane_ctx_acc s0_valid_i in 1400 "stage 0 valid formed from the frame valid and the kill in olt_lane_core"}
-  {olt_lane_ctx_acc s6_refused_i in 1390 "start refusal of stage 6, compared in olt_lane_core"}
+  {olt_lane_ctx_acc s6_refused_i in 1150 "start refusal of stage 6, compared in olt_lane_core"}
   {olt_lane_core arm_early_i in 540 "early ARM records of olt_ctx_shared, selected by stage slot here"}
   {olt_lane_core arm_int_len_i in 430 "early ARM lengths of olt_ctx_shared, selected by stage slot here"}
   {olt_lane_core frame_valid_i in 870 "frame valid of olt_time, passed on to the read stage and the lane gate"}
@@ -130,7 +130,7 @@ set port_delays {
   {olt_lane_core dump_valid_o out 1370 "dump valid, into the dump queue of olt_ctx_shared"}
   {olt_lane_core gate_en_o out 260 "lane clock enable, into the clock gate of olt_lane_ctx"}
   {olt_lane_core s0_valid_o out 830 "stage 0 valid, into the bank reads of olt_lane_ctx"}
-  {olt_lane_core s6_refused_o out 830 "start refusal of stage 6, into the bank writes of olt_lane_ctx"}
+  {olt_lane_core s6_refused_o out 1070 "start refusal of stage 6, into the bank writes of olt_lane_ctx"}
   {olt_lane_core stage_take_o out 770 "stage take, into the fetch of olt_ctx_shared"}
   {olt_lane_core start_done_o out 1560 "load of stage 6, into the flags and checks of olt_ctx_shared"}
   {olt_lane_core start_late_o out 1380 "late start of stage 6, into the flags of olt_ctx_shared"}
@@ -190,29 +190,29 @@ set port_delays {
   {olt_loop_filter code_apply_o out 1060 "code apply, into the update of olt_loop_engine"}
   {olt_acq_control csr_req_i in 980 "address and data wired through olt_regs from the APB pins"}
   {olt_acq_control csr_req_i[53] in 1590 "request valid decoded in olt_regs"}
-  {olt_acq_control array_idle_i in 940 "array idle of olt_acq_feed, passed on to the peak wake"}
+  {olt_acq_control array_idle_i in 923 "array idle of olt_acq_feed, passed on to the peak wake"}
   {olt_acq_control replay_idle_i in 930 "replay idle of olt_acq_feed, passed on to the peak wake"}
   {olt_acq_control code_rsp_i in 1220 "code word answer muxed in olt_codemem"}
   {olt_acq_control handoff_busy_i in 1230 "hand-off busy of olt_peak"}
   {olt_acq_control ho_done_i in 990 "hand-off done of olt_peak, passed on as the failure event"}
   {olt_acq_control ho_ok_i in 1010 "hand-off result of olt_peak, passed on as the failure event"}
-  {olt_acq_control array_run_o out 810 "array run from the sequencer decode, into the gate logic of olt_acq_feed"}
+  {olt_acq_control array_run_o out 1010 "array run from the sequencer decode, into the gate logic of olt_acq_feed"}
   {olt_acq_control busy_o out 1110 "search busy, into the capture control of olt_acqbuf"}
   {olt_acq_control cap_len_o out 1200 "capture length, into the capture control of olt_acqbuf"}
   {olt_acq_control done_o out 1000 "search done event, into the interrupt status of olt_regs"}
-  {olt_acq_control handoff_fail_o out 930 "hand-off failure event, into the interrupt status of olt_regs"}
-  {olt_acq_control peak_wake_o out 980 "peak wake from the idle flags, into the gate of olt_peak"}
+  {olt_acq_control handoff_fail_o out 780 "hand-off failure event, into the interrupt status of olt_regs"}
+  {olt_acq_control peak_wake_o out 963 "peak wake from the idle flags, into the gate of olt_peak"}
   {olt_acq_control rd_en_o out 910 "snapshot read request, into the bank address mux of olt_acqbuf"}
   {olt_acq_control refused_o out 940 "refused search, into the capture cancel of olt_acqbuf"}
   {olt_acqbuf cap_cancel_i in 1290 "capture cancel decoded in olt_acq_control"}
   {olt_acqbuf cap_len_i in 1030 "capture length of olt_acq_control"}
   {olt_acqbuf rd_en_i in 1310 "snapshot read request of olt_acq_control"}
   {olt_acqbuf search_i in 1110 "search busy of olt_acq_control"}
-  {olt_acq_feed array_run_i in 1410 "array run from the sequencer decode of olt_acq_control"}
+  {olt_acq_feed array_run_i in 1210 "array run from the sequencer decode of olt_acq_control"}
   {olt_acq_feed array_idle_o out 1290 "array idle, into the peak wake of olt_acq_control"}
   {olt_acq_feed replay_idle_o out 1290 "replay idle, into the peak wake of olt_acq_control"}
-  {olt_acq_feed run_o out 450 "array clock enable formed from array_run_i, into the gates of olt_acq_chain"}
-  {olt_acq_chain run_i in 1760 "array clock enable of olt_acq_control passed through olt_acq_feed"}
+  {olt_acq_feed run_o out 650 "array clock enable formed from array_run_i, into the gates of olt_acq_chain"}
+  {olt_acq_chain run_i in 1563 "array clock enable of olt_acq_control passed through olt_acq_feed"}
   {olt_peak wake_i in 1250 "peak wake from the idle flags in olt_acq_control"}
   {olt_peak ho_busy_o out 990 "hand-off busy, into the sequencer of olt_acq_control"}
 }
