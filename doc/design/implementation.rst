@@ -809,8 +809,8 @@ It fails on a negative slack or a missing port::
    make ports SYN_TOP=olt_lane_core SYN_OUT=build/syn/olt_lane_core
 
 Pass ``SYN_PARAMS=Lanes=1`` for ``olt_ctx_shared`` and ``SYN_PARAMS=Cells=64``
-for ``olt_acq_control``, ``olt_acq_cells`` and ``olt_peak``, the sizes of
-their layouts.
+for ``olt_acq_control``, ``olt_acq_feed``, ``olt_acq_chain`` and
+``olt_peak``, the sizes of their layouts.
 
 .. list-table:: ``make ports`` on each partition's netlist at the size of its layout
    :header-rows: 1
@@ -840,10 +840,14 @@ their layouts.
      - 5
      - +149.1 (``rec_ready_o``)
      - +149.1
-   * - ``olt_lane_ctx``
+   * - ``olt_lane_ctx_acc``
      - 3
-     - +359.3 (``s6_refused_i``)
-     - +359.3
+     - +570.9 (``s0_valid_i``)
+     - +570.9
+   * - ``olt_lane_ctx_dyn``
+     - 3
+     - +461.6 (``s0_valid_i``)
+     - +461.6
    * - ``olt_lane_core``
      - 25
      - +94.1 (``update_we_i``)
@@ -874,23 +878,32 @@ their layouts.
      - +425.8
    * - ``olt_acq_control``
      - 16
-     - +83.8 (``array_idle_i``)
-     - +83.8
+     - +109.4 (``replay_idle_i`` to ``peak_wake_o``)
+     - +109.4
    * - ``olt_acqbuf``
      - 4
      - +457.7 (``cap_len_i``)
      - +316.9
-   * - ``olt_acq_cells``
-     - 3
-     - +512.6 (``array_idle_o``)
-     - +512.6
+   * - ``olt_acq_feed``
+     - 4
+     - +142.0 (``array_run_i`` to ``run_o``)
+     - +142.0
+   * - ``olt_acq_chain``
+     - 1
+     - +445.2 (``run_i``)
+     - +423.9
    * - ``olt_peak``
      - 2
      - +532.7 (``wake_i``)
      - +239.0
 
-Every entry has a timed path and none fails. These are synthesized netlists
-without wires, so the slack is what the layout's own wires may take. Note
+No entry fails, and every entry but ``kill_i`` of ``olt_lane_ctx_acc`` has
+a timed path. That input only clears flags that the bank assertions read,
+so synthesis removes its logic. These are synthesized netlists without
+wires, so the slack is what the layout's own wires may take. The layouts
+show how much that can be. In ``olt_lane_ctx_acc``, ``s6_refused_i`` has
++643.6 ps here and +77.42 ps in its routed layout. In ``olt_acq_control``,
+``csr_req_i[53]`` has +241.9 ps here and +2.61 ps routed. Note
 that ``olt_ctx_shared`` was checked at ``Lanes = 1``, where a lane port
 fans in from one lane, and that the table has not yet been used in a
 layout.
