@@ -58,6 +58,7 @@ foreach entry $port_delays {
   }
   if {$worst eq ""} {
     set line "$port $direction $delay no timed path"
+    incr failing
   } else {
     set line [format "%s %s %d slack %.1f" $port $direction $delay $worst]
     if {$worst < 0} {

@@ -897,9 +897,10 @@ for ``olt_acq_control``, ``olt_acq_feed``, ``olt_acq_chain`` and
      - +532.7 (``wake_i``)
      - +239.0
 
-No entry fails, and every entry but ``kill_i`` of ``olt_lane_ctx_acc`` has
-a timed path. That input only clears flags that the bank assertions read,
-so synthesis removes its logic. These are synthesized netlists without
+No entry fails, and every entry has a timed path. An entry without one
+fails ``make ports``. ``kill_i`` of ``olt_lane_ctx_acc`` has no entry,
+because that input only clears flags that the bank assertions read, so
+synthesis removes its logic. These are synthesized netlists without
 wires, so the slack is what the layout's own wires may take. The layouts
 show how much that can be. In ``olt_lane_ctx_acc``, ``s6_refused_i`` has
 +643.6 ps here and +77.42 ps in its routed layout. In ``olt_acq_control``,
@@ -925,7 +926,7 @@ default delays because one end is registered.
      - ``olt_ctx_shared.kill_o`` to ``olt_lane_core.kill_i`` and
        ``olt_lane_ctx.kill_i``
      - 276 to 369, 75
-     - Output 1,210, inputs 1,010 and 1,320
+     - Output 1,210, inputs 1,010 and 1,320 (``olt_lane_ctx_dyn``)
    * - Frame line and frame valid
      - ``olt_time.frame_o`` through ``olt_ctx_shared`` (wires for the
        frame line) to ``olt_lane_core``

@@ -109,7 +109,6 @@ set port_delays {
   {olt_lane_ctx_dyn kill_i in 1320 "lane kill formed from the soft reset in olt_ctx_shared"}
   {olt_lane_ctx_dyn s0_valid_i in 1400 "stage 0 valid formed from the frame valid and the kill in olt_lane_core"}
   {olt_lane_ctx_dyn s6_refused_i in 1150 "start refusal of stage 6, compared in olt_lane_core"}
-  {olt_lane_ctx_acc kill_i in 1320 "lane kill formed from the soft reset in olt_ctx_shared"}
   {olt_lane_ctx_acc s0_valid_i in 1400 "stage 0 valid formed from the frame valid and the kill in olt_lane_core"}
   {olt_lane_ctx_acc s6_refused_i in 1150 "start refusal of stage 6, compared in olt_lane_core"}
   {olt_lane_core arm_early_i in 540 "early ARM records of olt_ctx_shared, selected by stage slot here"}
