@@ -1451,9 +1451,43 @@ pins are less crowded than those of ``olt_lane_core`` (8.73 / 5.19 / 7.43
 M6). The placer's estimate fell from an overflow of 915.3 on 9,440 tiles
 (7.16 %, top 0.5 % at 1.337) to 336.98 on 4,263 tiles (3.24 %, 1.240).
 The second run also had the layer adjustment of 0.10, so the share of the
-pins in that is not known. The estimate is still far above
-``olt_lane_core``, so its congestion is not only at the pins, and where it
-lies has not been examined.
+pins in that is not known.
+
+The rest of the congestion lay over the macros. Each ``fakeram7_64x256``
+has its 521 signal pins on its left side on M4, and the macro script
+placed the six macros unmirrored in two columns at the left edge of the
+core (four, then two). The pins of the first column faced the die edge 3 um
+away, and those of the second the back of the first column 4 um away, so
+their nets crossed the macros on M6. A global route of the placement
+(``global_route -allow_congestion -congestion_iterations 5`` on
+``3_3_place_gp.odb``) ended with an overflow of 3,066, 1,769 of it on M6
+and 975 on M4, and 94 % of the overflow in the congestion report lay over
+the two macro columns. ``syn/pnr/config.mk`` now sets
+``OLT_MACRO_SIDES`` to ``both`` for ``olt_ctx_shared``, as for
+``olt_loop_engine``: ``syn/pnr/macros_left.tcl`` then mirrors the first
+column at the left edge of the core and stands the second at the right
+edge, so that every macro pin faces the standard cells.
+
+.. list-table:: ``olt_ctx_shared``, placement on the present RTL (22,758 cells), two threads
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Two columns at the left edge
+     - Columns at both edges, pins facing the core
+   * - Estimated routing overflow, overflowed tiles, top 0.5 % congestion
+       (minimum of the routability iterations)
+     - 408.98, 4,249 (3.22 %), 1.304, target not reached
+     - 33.76, 217 (0.16 %), 1.031, target reached
+   * - Connected pins per um, left / right / bottom / top
+     - 8.56 / 4.85 / 8.04 / 6.47
+     - 7.71 / 6.40 / 9.49 / 4.33
+   * - Global route of ``3_3_place_gp.odb``, overflow and wire
+     - 3,066 after 5 extra iterations, 714,145 um, 7 min 28 s
+     - none, 395,531 um, 1 min 6 s
+
+The global routes were run before resizing and clock tree synthesis, with
+no pin access step, so the routing of a full layout has not been tried.
 
 
 ``olt_regs`` passed both attempts. The second ran with its own table

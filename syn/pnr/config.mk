@@ -114,6 +114,11 @@ export MACRO_PLACEMENT_TCL = $(if $(filter $(OLT_UNIT),$(OLT_MACRO_SCRIPT_UNITS)
 # pin sits on a macro's left edge, so the nets of the three left columns crossed the others on M6.
 # Its columns go to both edges with their pins facing the core, 10 um apart.
 OLT_MACRO_SIDES_olt_loop_engine = both
+# Each fakeram7_64x256 has its 521 signal pins on one side. In olt_ctx_shared's two columns at
+# the left edge those pins faced the die edge and the back of the first column, so their nets
+# crossed the macros on M6, and placement estimated an overflow of 408.98 on 4,249 tiles
+# (3.22 %). With its columns at both edges the estimate was 33.76 on 217 tiles (0.16 %).
+OLT_MACRO_SIDES_olt_ctx_shared = both
 OLT_MACRO_CHANNEL_olt_loop_engine = 10
 export OLT_MACRO_SIDES = $(or $(OLT_MACRO_SIDES_$(OLT_UNIT)),left)
 export OLT_MACRO_CHANNEL = $(or $(OLT_MACRO_CHANNEL_$(OLT_UNIT)),0)
