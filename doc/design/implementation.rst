@@ -1346,6 +1346,44 @@ at the die edge where its 5,783 port bits sit, was still running its extra
 iterations after 95 minutes when the time available ended. The next
 attempt has 30 % utilization and the pin settings below.
 
+``olt_loop_engine`` missed after two attempts (six threads, 40 %
+utilization, its 18 register files placed by script). The first, with four
+columns from the left edge of the core, ended global routing after 20 extra
+iterations with an overflow of 8,639 (6,031 on M6 and 1,683 on M4) over the
+columns, 736,291 um of wire and 45,102 nets, and stopped the flow after
+about 28 minutes. The placer had estimated 0.39 % of the tiles overflowed.
+The second, with the columns at both edges and their pins facing the core
+10 um apart (``OLT_MACRO_SIDES`` and ``OLT_MACRO_CHANNEL``), routed every
+net.
+
+.. list-table:: ``olt_loop_engine``, second attempt, ``make pnr PNR_UNITS=olt_loop_engine PNR_OUT=build/pnr PNR_CORES=6``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Cells of the flow's synthesis
+     - 33,913 (18 macros), 40 % set
+   * - DRC, nets routed / unrouted
+     - 0, 48,703 / 0
+   * - Setup WC / BC (ps)
+     - -57.26 (one endpoint) / +4.54
+   * - Hold WC / BC (ps)
+     - +52.09 / +1.02
+   * - Insertion WC (ps)
+     - 331.44 (119.06 to 400.51)
+   * - Insertion BC (ps)
+     - 200.01 (80.39 to 245.06)
+   * - Time, peak memory
+     - 44 min, 17.0 GB
+   * - Result
+     - fail, setup at WC
+
+The machine that held the layout was shut down before its timing reports
+were read, so the failing endpoint is not known. Its build folder was lost
+with it, and the layout has not been timed against the present table with
+``make pnr_retime``.
+
 Pins of the partitions beside the lanes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

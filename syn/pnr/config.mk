@@ -119,6 +119,10 @@ OLT_MACRO_SIDES_olt_loop_engine = both
 # crossed the macros on M6, and placement estimated an overflow of 408.98 on 4,249 tiles
 # (3.22 %). With its columns at both edges the estimate was 33.76 on 217 tiles (0.16 %).
 OLT_MACRO_SIDES_olt_ctx_shared = both
+# olt_dma's first global route on its present RTL ended with 5 overflows on M5 and M7 at the
+# left die edge, where the staging macro's pins faced its record input pins, so its macro also
+# turns its pins to the core.
+OLT_MACRO_SIDES_olt_dma = both
 OLT_MACRO_CHANNEL_olt_loop_engine = 10
 export OLT_MACRO_SIDES = $(or $(OLT_MACRO_SIDES_$(OLT_UNIT)),left)
 export OLT_MACRO_CHANNEL = $(or $(OLT_MACRO_CHANNEL_$(OLT_UNIT)),0)
