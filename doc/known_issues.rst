@@ -21,28 +21,29 @@ Missed targets and sizes
        synthesis. 13 of them pass sign-off (``doc/design/implementation.rst``,
        section Sign-off of the partitions). The misses and gaps:
 
-       * ``olt_ctx_shared``, ``olt_loop_engine``, ``olt_lock_cn0`` and
-         ``olt_peak`` have not been laid out on the present settings, and
-         ``olt_dma`` not on the present RTL (it passed on the RTL before its
-         ``Channels`` parameter). ``olt_ctx_shared``'s one earlier attempt
-         was still in global routing after 95 minutes. With the pin
-         settings of the lane-side partitions its placement still
-         estimates 3.24 % of the routing tiles overflowed at 30 %, against
-         0.16 % for ``olt_lane_core``, and the cause is not known.
+       * ``olt_loop_engine`` missed after two attempts. The second routed
+         every net with no DRC violation and missed setup at WC by
+         57.26 ps on one endpoint, which is not known because its reports
+         were lost with the machine.
+       * ``olt_ctx_shared`` missed after two attempts. The first was still
+         in global routing after 95 minutes. The second, with its macro
+         pins facing the core, passed global routing and was killed by the
+         machine's memory at 17.0 GB in the first detailed-route iteration
+         while another layout ran beside it.
        * ``olt_lane_core`` missed after two attempts. The first stopped in
          global routing with 12 overflows at its die edge (12 %
          utilization). The second, with its pins on two layers an edge at
          18 % and the layer adjustment of 0.10 in effect, passed global
          routing, ended its first detailed-route iteration with 8,485
          violations and had 6,736 at half of the second when the machine's
-         memory killed it at 13.5 GB, 28 minutes into the route. Another
-         layout and gate-level and CI builds held most of the other 10 GB.
-       * The port delay of each net with logic on both sides of a partition
-         boundary is now set port by port in ``syn/pnr/constraint.sdc``.
-         Every passing layout except ``olt_loop_filter`` was made before
-         those entries, with a third of the cycle outside every port, and
-         has not been timed against them. ``olt_time`` was laid out before
-         its last read data change.
+         memory killed it at 13.5 GB. Its macro pins still face the die
+         edge.
+       * ``olt_lock_cn0`` and ``olt_peak`` have not been laid out.
+       * ``olt_time``'s layout was made before its last read data change.
+         Timed against the present port table with ``make pnr_retime`` it
+         fails by 112.10 ps at WC, so it needs a new layout. The other
+         routed layouts that ``make pnr_retime`` timed against the table
+         pass, ``olt_acq_control`` by only +2.61 ps at WC.
        * The repair sees one corner's port latency at both corners, and
          sign-off takes the mean insertion delay without the spread of the
          tree.

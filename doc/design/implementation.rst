@@ -1282,10 +1282,10 @@ RTL.
      - pass
 
 ``olt_regs`` and ``olt_acqbuf`` pass with the layouts described below,
-whose RTL has not changed since. ``olt_dma`` passed on earlier RTL (see
-`Attempts with the repair against the unit's own tree`_).
-``olt_ctx_shared``, ``olt_loop_engine``, ``olt_lock_cn0`` and ``olt_peak``
-have not been laid out on the present settings.
+whose RTL has not changed since, and ``olt_dma`` passes on the present RTL
+(`Partition layouts`_). ``olt_ctx_shared`` and ``olt_loop_engine`` missed
+after two attempts, and ``olt_lock_cn0`` and ``olt_peak`` have not been
+laid out.
 
 Partition layouts
 ^^^^^^^^^^^^^^^^^
@@ -1383,6 +1383,23 @@ The machine that held the layout was shut down before its timing reports
 were read, so the failing endpoint is not known. Its build folder was lost
 with it, and the layout has not been timed against the present table with
 ``make pnr_retime``.
+
+``olt_dma`` passed sign-off in its second attempt on the present RTL (``make
+pnr PNR_UNITS=olt_dma PNR_OUT=build/pnr PNR_CORES=3``, beside
+``olt_ctx_shared``): 16,026 cells in the flow's synthesis, 45 % utilization
+after routing, no DRC violation, 24,319 nets routed with none unrouted,
+worst setup +89.69 ps at WC and +239.43 ps at BC, worst hold +66.70 ps and
++6.11 ps, insertion delay 385.82 ps (65.31 to 442.08 ps) at WC and
+207.23 ps (38.34 to 243.69 ps) at BC, 30 minutes and a peak of 8.2 GB. Its
+first attempt ended global routing with 5 overflows on M5 and M7 at the
+left die edge, where the staging macro's pins faced the record input pins,
+so ``OLT_MACRO_SIDES`` of ``olt_dma`` is now ``both``.
+
+The second attempt of ``olt_ctx_shared`` (three threads, 30 % utilization,
+pin settings of the lane-side partitions, macro pins facing the core)
+passed global routing and was killed by the machine's memory at 17.0 GB,
+20 % into the first detailed-route iteration with no violation so far,
+while ``olt_dma`` ran beside it.
 
 Pins of the partitions beside the lanes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
