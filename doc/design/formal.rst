@@ -666,7 +666,7 @@ runs in the same call.
      - bitwuzla
      - k-induction, 5
      - Pass
-     - 14 s
+     - 4 s
      - ``formal``
    * - ``tb_count_frame_a``, ``tb_slot_a``
      - Time base
@@ -675,7 +675,7 @@ runs in the same call.
      - bitwuzla
      - k-induction, 5
      - Pass
-     - 14 s
+     - 4 s
      - ``formal``
    * - ``tb_count_lo_a``, ``tb_count_hi_a``
      - Time base
@@ -686,7 +686,7 @@ runs in the same call.
      - bitwuzla
      - k-induction, 5
      - Pass
-     - 14 s
+     - 4 s
      - ``formal``
    * - ``tb_frame_count_a``, ``tb_frame_stopped_a``
      - Time base
@@ -696,7 +696,7 @@ runs in the same call.
      - bitwuzla
      - k-induction, 5
      - Pass
-     - 14 s
+     - 4 s
      - ``formal``
    * - ``tb_mark_count_a``
      - Time base
@@ -706,7 +706,7 @@ runs in the same call.
      - bitwuzla
      - k-induction, 5
      - Pass
-     - 14 s
+     - 4 s
      - ``formal``
    * - ``tb_count_next_a``, ``tb_count_quarters_a``, ``tb_raw_count_a``,
        ``tb_count_hi_match_a``, ``tb_grid_match_a``
@@ -719,7 +719,7 @@ runs in the same call.
      - bitwuzla
      - k-induction, 5
      - Pass
-     - 14 s
+     - 4 s
      - ``formal``
 
 The task times are those of the ``formal_proofs`` printout, except for the
@@ -757,10 +757,14 @@ The rows of ``ho_pool_write_gap_a`` and of the hand-off covers give the task
 times of a later ``make formal_handoff`` on two shared cores, which passed
 all 25 hand-off properties and the bench.
 
-The time base rows give the task time of ``python3 dv/formal/run_formal.py
-olt_time`` on two shared cores, which passed all 15 properties in 14 s of
-wall time and about 7 s of CPU time. The full ``make formal`` has not been
-run since the time base task was added.
+The time base rows give the task time of a full ``make formal
+FORMAL_OWN_RUNS=1`` under ``taskset -c 0,1`` at a load average of about 3 on
+8 cores. It passed all 121 properties of ``formal_proofs``, the 15 of the
+time base among them, and the 10 checks of ``formal_unit_sva``, and took 7
+minutes 18 seconds (468 s CPU). A plain ``make formal`` in a fresh clone
+passed the same 121 properties and the hand-off bench in 3 minutes 45
+seconds, and its ``formal_unit_sva`` step failed on the DMA and platform
+checks, because the clone held no record of ``make test``.
 
 Bounds at the ports
 ~~~~~~~~~~~~~~~~~~~
