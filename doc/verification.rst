@@ -1486,14 +1486,16 @@ the model, so a pass includes that comparison.
    * - ``top_int_change_ca``
      - The same change on a C/A code, from 1 ms to 20 ms integrations
      - Long
-     - Pass, seed 1, 23,570,002 cycles (run on its own on this revision)
+     - Pass, seed 1, in the ``make test_long`` run on the present RTL
+       (23,570,002 cycles in an earlier run of its own)
    * - ``top_20ms``
      - One 20 ms integration of a strong noise-free signal started on a
        code-period boundary (800,000 samples), no saturation flag, prompt
        above 2,000,000
-     - CI
-     - Pass, seed 1, 9,710,479 cycles (22 million limit before). The
-       prompt magnitude reached 5,536,492 of 8,388,607.
+     - Long
+     - Pass, seed 1, in the ``make test_long`` run on the present RTL. An
+       earlier run took 9,710,479 cycles, and its prompt magnitude reached
+       5,536,492 of 8,388,607.
    * - ``axi_backpressure``
      - 30 % ``AWREADY`` and 50 % ``WREADY``, every record against the model
      - CI
@@ -1548,10 +1550,9 @@ the model, so a pass includes that comparison.
        first epoch to after the second, so the latch is held at the second:
        that epoch dropped, ``EPOCH_DROP`` set, the first and third records
        with their sequence numbers and dropped count against the model
-     - CI
-     - Known issue, seed 1. A design assertion on the measurement header
-       fires 34 cycles before the band-0 strobe of the second epoch, and
-       the run stops there.
+     - Long
+     - Pass, seed 1, in the ``make test_long`` run on the present RTL
+       (see the failure below, which is fixed)
    * - ``top_blank_int``
      - Blanker set to blank every sample of the fourth 1 ms integration of
        a locked channel: ``BLANK_COUNT`` against the model, zero
@@ -1848,9 +1849,11 @@ Failures found against the design are listed below.
        registered (interface specification, Global registers), so ``k + 5``
        is the specified rise, and the test checks it.
    * - ``top_meas_hold``
-     - The design's own assertion on the measurement header fails when an
-       epoch comes while the latch is held, so the dropped epoch and the
-       records after it could not be compared.
+     - The design's own assertion on the measurement header fired 34 cycles
+       before the band-0 strobe of an epoch that came while the latch was
+       held, because the held header's dropped count followed the live
+       count. Fixed: the latch keeps the dropped count taken with the
+       latched epoch.
    * - ``acq_capture_start``, ``acq_cold``
      - A ``CMD.START`` that completes while the first output sample of a
        period is open is captured from that output sample. The capture must
