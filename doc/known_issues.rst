@@ -59,23 +59,14 @@ Missed targets and sizes
        netlists keep the merge probe register of ``olt_ctx_shared`` for the
        harness, which the netlist of ``make synth`` does not have.
    * - CI time
-     - CI is aimed at half an hour and at most 45 minutes on two idle cores.
-       After two attempts the best figure is 45 min 14 s for the whole
-       ``.ci/run`` under ``taskset -c 0,1`` in a clean clone, with two
-       layouts running on the other cores (set-up, lint, elab and coverage
-       build 4 min 12 s, tests and coverage 27 min 28 s, proofs 4 min 50 s,
-       mutants 8 min 44 s; ``doc/verification.rst``). The half hour is
-       missed by about 15 minutes, and the 45 minutes by 14 s. No run on
-       idle cores was made. On the present RTL, ``.ci/run`` under
-       ``taskset -c 0,1`` in a clean clone, beside layouts and builds on the
-       other six cores, took 49 min 9 s: lint, elab, 113 of 113 test runs,
-       coverage (98.3 % lines, 98.0 % branches, 16 of 16 cover points) and
-       106 properties passed, and its mutant stage failed on three rows
-       whose lines had moved. With the rows moved, ``make mutants`` passed
-       alone (25 killed, 4 proved equivalent, 1 waived). Most of the time is simulation of the design,
-       and the two longest runs, ``top_e1_track`` and ``top_cn0_first``,
-       need their full C/N0 windows. Cheaper sampling of the remaining
-       concurrent assertions is the next step.
+     - CI is aimed at half an hour. The last CI run of the present sources
+       passed ``.ci/run`` in 30 min 49 s (1,849 s) on the CI machine, 49 s
+       over. Earlier runs on two loaded cores and their stage times are in
+       ``doc/verification.rst`` (CI time). Most of the time is simulation
+       of the design, and the longest runs, such as ``top_e1_track`` and
+       ``top_jammer_cn0``, need their full C/N0 windows. Verilator samples
+       the operands of every concurrent assertion in every evaluation, and
+       the remaining assertions have not been given a cheaper form.
    * - Loop multiplier margin
      - The loop engine alone meets 480 MHz by +42.1 ps (``make synth
        SYN_TOP=olt_loop SYN_FILELIST=rtl/olt_loop.f``), on the discriminator

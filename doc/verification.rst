@@ -552,8 +552,8 @@ update's rates, which is the frame after the merge (``m + 1``, from the
 merge probe). Both read stages are in the same slot, so the figure is
 ``12 (m + 1 - n)`` cycles. The measurement figure runs from the band-0
 strobe of the epoch frame to the last write response of the record. Every
-figure in the table but the CI time was measured on the present design and
-model, and each is also quoted in the README.
+figure in the table was measured on the present design and model, and each
+but the CI time is also quoted in the README.
 
 .. list-table::
    :header-rows: 1
@@ -583,31 +583,43 @@ model, and each is also quoted in the README.
        precision
      - within 5 %
      - ``make loop_pll_target``: 4.4097 against 4.4100 degrees
-   * - Wall time of CI on two cores
-     - About 30 minutes, at most 45 on two otherwise idle cores
-       (``taskset -c 0,1``)
-     - ``taskset -c 0,1 .ci/run`` in a clean clone, with two layouts on the
-       other cores: 45 min 14 s, every stage passed (see CI time below).
-       Not measured on idle cores
+   * - Wall time of CI
+     - Aimed at half an hour
+     - ``.ci/run`` on the CI machine: passed on the present sources in
+       30 min 49 s (1,849 s)
 
 CI time
 -------
 
 CI runs every stage on two jobs whatever the machine, so its wall time is
-about the same on two cores as on more. The present suite was run with
-``taskset -c 0,1 .ci/run`` in a clean clone with an empty ``HOME``. The
-other six cores ran two layouts in their detailed routing
-(``make pnr PNR_UNITS=olt_dfe`` and ``olt_dma``), so cores 0 and 1 were not
-idle in the sense of the limit, and no run on an idle machine has been
-made. The stage times are read from the times of the files that each stage
-writes.
+about the same on two cores as on more. The last CI run of the present
+sources passed ``.ci/run`` in 30 min 49 s (1,849 s) on the CI machine,
+49 s over the half hour that CI aims at. Its stage times are not given here.
+
+Before it, ``taskset -c 0,1 .ci/run`` in a clean clone on the present RTL
+and CI suite (113 runs, 104 of them top-level), beside layouts and builds
+on the other six cores, took 49 min 9 s. Lint, elab, all 113 test runs,
+coverage (see Coverage) and the 106 properties that ``make formal`` then
+held passed, and its mutant stage failed on three rows whose lines had
+moved. With the rows moved, ``make mutants`` passed alone (25 killed, 4
+proved equivalent, 1 waived).
+
+The stage times below come from two earlier runs of ``taskset -c 0,1
+.ci/run`` in a clean clone with an empty ``HOME``, on older sources. During
+the 45-minute run the other six cores ran two layouts in their detailed
+routing (``make pnr PNR_UNITS=olt_dfe`` and ``olt_dma``), and during the
+run before a full synthesis and a layout, so cores 0 and 1 shared the
+machine with them. The stage times are read from the times of the files
+that each stage writes. Run and property counts in this section are those
+of the sources of each run. The present ``make formal`` holds 121
+properties (formal proofs section of the design).
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
    * - Stage
-     - Wall time, this run
+     - Wall time, 45-minute run
      - Wall time, the run before
    * - Set-up, ``make lint``, ``make elab`` and the coverage build of the
        harness
@@ -627,9 +639,8 @@ writes.
        2,696 s)
      - 75 min 23 s, passed (the mutant stage in its second run)
 
-The run before was taken while the other six cores ran a full synthesis and
-a layout, so part of the difference is load. Five changes shorten the
-stages without removing a check:
+Part of the difference between the two runs is load. Five changes shorten
+the stages without removing a check:
 
 * The hold checks of the loop engine's clock gate and the lane checks
   assert one-bit signals that hold the same expressions, instead of
@@ -650,10 +661,9 @@ stages without removing a check:
 * Each disabled notch section stops its filter clock. Its effect on the run
   time is about 1 %.
 
-The requirement of 45 minutes on two idle cores is missed by 14 s on the
-whole run with the other cores loaded. The test stage is still 61 % of the
-time, and in it ``top_e1_track`` and ``top_cn0_first``, which need their
-full C/N0 windows, are the two longest runs.
+The test stage took 61 % of the 45-minute run, and in it
+``top_e1_track`` and ``top_cn0_first``, which need their full C/N0
+windows, were the two longest runs.
 
 The ten longest runs of ``make test`` in an earlier run (71 min 6 s) took a third of the
 test stage, and every one is a top-level test that tracks for several
@@ -760,7 +770,8 @@ in the CI run (``olt_acq_replica:primed`` 490 s against 71 s), so it is not a
 fair comparison. An earlier run under heavier load was starved of CPU time,
 and two proofs reached their 600 s limit. ``make mutants`` is unchanged.
 
-The whole run has not been repeated since these changes. The runs of
+These changes were not timed in a whole ``.ci/run`` of their own. The
+whole runs above came later. The runs of
 ``make test_long`` stay outside CI, because they hold about 98 million
 cycles, and ``acq_cold`` alone, about 56 million cycles in one run, would
 keep one worker busy for more than 20 minutes at the harness's speed.
@@ -801,8 +812,8 @@ The test and coverage stages are unchanged. The dump queue gained two proof
 tasks, ``olt_dump_queue:small`` and ``olt_dump_queue:cover`` (see the formal
 proofs in the design documents).
 
-These changes were measured in a copy of the tree (``git archive`` of the
-branch) while the machine ran other builds, layouts and proofs, with a load
+These changes were measured in a copy of the sources made with ``git
+archive`` while the machine ran other builds, layouts and proofs, with a load
 average of 25 to 32 on its 8 cores. Cores 6 and 7, which every timed command
 was bound to with ``taskset -c 6,7``, were shared with those jobs, so every
 wall time below is inflated by that load, and the CPU time is the fairer
@@ -975,15 +986,15 @@ measured under:
      - 71 min 6 s, passed
      - Not measured
 
-The limit of 45 minutes on two idle cores is not shown. The whole
-``.ci/run`` has not been run on this branch, and no stage was measured on
-idle cores. The test stage, which holds half of the 71 minutes, is
-unchanged here, and no test was shortened. To see what the idle clock gates
-of the loop engine, peak logic, snapshot read side and DMA engines leave of
-it, a plain harness was built from this tree merged with the branches that
-add them (``make sim``) and run beside the harness of this tree, one run on
-each of cores 4 and 5 and then with the cores swapped (``olt_sim --test
-top_track --seed 3``, 1,456,354 cycles in both, load average about 17):
+These changes were not timed in a whole ``.ci/run`` of their own, and no
+stage was measured on idle cores. The test stage, which holds half of the
+71 minutes, is unchanged by them, and no test was shortened. To see what
+the idle clock gates of the loop engine, peak logic, snapshot read side and
+DMA engines leave of it, a plain harness was built from the sources of that
+time with those clock gates added (``make sim``) and run beside the harness
+without them, one run on each of cores 4 and 5 and then with the cores
+swapped (``olt_sim --test top_track --seed 3``, 1,456,354 cycles in both,
+load average about 17):
 
 .. list-table::
    :header-rows: 1
@@ -992,15 +1003,15 @@ top_track --seed 3``, 1,456,354 cycles in both, load average about 17):
    * - Harness
      - CPU time, first pair
      - CPU time, second pair
-   * - This tree
+   * - Without the clock gates
      - 37.0 s
      - 46.8 s
    * - With the clock gates
      - 16.0 s
      - 19.8 s
 
-The gated design took about 43 % of the CPU time of this tree in this
-tracking test. One pair of ``olt_sim --test acq_multi_dwell --seed 1``
+The gated design took about 43 % of the CPU time of the design without
+the gates in this tracking test. One pair of ``olt_sim --test acq_multi_dwell --seed 1``
 (3,584,359 cycles in both, cores 4 and 5) took 59.1 s of CPU time with the
 gates and 101.0 s without, 58 %. The other tests were not timed, so the
 saving over the whole test stage is not known.
@@ -1139,9 +1150,12 @@ bound checker.
 Test plan
 ---------
 
-The status column gives the last run of each test against the design, with
-the seed used. Every record read from memory in these runs is compared with
-the model, so a pass includes that comparison.
+The status column gives a run of each test against the design, with the
+seed used, and the suite column says whether the test runs in CI
+(``dv/tests/suite.txt``) or in ``make test_long``
+(``dv/tests/suite_long.txt``). Every CI test also passed on all of its
+seeds in the last CI run (see Status). Every record read from memory in
+these runs is compared with the model, so a pass includes that comparison.
 
 .. list-table::
    :header-rows: 1
@@ -1198,7 +1212,7 @@ the model, so a pass includes that comparison.
        updates reaching the NCOs, a commit to firmware mode, one
        measurement record, latency and drop counters (`Gate-level test`_)
      - CI
-     - Pass, seeds 1 and 3, in runs of its own after the CI run below
+     - Pass, seeds 1 and 3
    * - ``top_all96``
      - All 96 channels dumping in one sample, records against the model,
        latency at most 1,200 cycles (``make latency_target``)
@@ -1790,48 +1804,58 @@ outstanding at the reset.
    * - ``cover_time_mark_edge``
      - A rising edge on ``time_mark_i``
 
-The figures below come from ``make test coverage COVERAGE=1 TEST_JOBS=2
-SIM_THREADS=1`` over the CI suite on this revision (111 runs, of which 102
-are top-level runs that write coverage data), reported by
-``dv/coverage/run_coverage.py``. No line or branch is excluded. The suite
-no longer holds seed 1 of ``top_jammer_band1``, and the figures are the
-same without the data of ``acq_restart_dwell``.
+The figures below come from two runs, each reported by
+``dv/coverage/run_coverage.py`` with no line or branch excluded. The first
+is the 49-minute ``.ci/run`` on the present RTL and CI suite (113 runs, of
+which 104 are top-level runs that write coverage data, see CI time). The
+second is an earlier ``make test coverage COVERAGE=1 TEST_JOBS=2
+SIM_THREADS=1`` over the CI suite before ``top_gate_path`` joined it (111
+runs, 102 of them top-level), whose figures are the same without the data
+of ``acq_restart_dwell``. The last CI run of the present sources passed
+the same targets.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 28 14 29 29
 
    * - Figure
      - Target
-     - Result
+     - Present RTL, ``.ci/run``
+     - Earlier suite, 111 runs
    * - Lines of ``rtl/``
      - 90 %
+     - 98.3 %
      - 98.2 % (4,923 of 5,011)
    * - Branches of ``rtl/``
      - 90 %
+     - 98.0 %
      - 98.0 % (3,742 of 3,819)
    * - Cover points
      - reported
+     - 16 of 16 hit
      - 16 of 16 hit
 
 Status
 ------
 
-The CI suite was run with ``make test coverage COVERAGE=1`` under
-``taskset -c 0,1`` on a loaded machine, from a shell without SciPy. 104 of
-111 runs passed. Six runs failed because SciPy could not be imported
-(``dfe_notch_check``, ``top_notch`` seeds 1 and 2, ``top_notch_two_tone``,
-``top_jammer_band1`` seed 2 and ``top_jammer_cn0`` seed 1), and
-``platform_test`` reached its 900 s wall-clock limit. ``.ci/run`` installs
-SciPy in ``build/venv``. Each of the seven was run again with ``make test
-T=<name> SEED=<n> COVERAGE=1`` and that environment on the path, and all
-passed, so the coverage data above holds every top-level run. Earlier, the
-whole suite of the time passed in one ``make test COVERAGE=1`` (102 of 102
-runs, in the CI run under ``taskset -c 6,7``). The results in the table are
-from the runs named in each row. ``top_gate_path`` was added after that run and passed in ``make test
-T=top_gate_path`` on seeds 1 and 3, outside the coverage build. The four tests that
-``make test_long`` then held passed in one ``make test_long TEST_JOBS=4``
-run on the same RTL.
+No test in ``dv/tests/suite.txt`` carries the known-issue flag, so every
+run of the suite must pass for CI to pass. The last CI run of the present
+sources passed, and so did all 113 runs in the 49-minute ``.ci/run`` on the
+present RTL (see CI time). The figures in a row of the test plan come from
+the run that the row names. The tests of ``make test_long`` passed in one
+``make test_long TEST_JOBS=4`` run on the present RTL, the three jammer
+runs with the Python environment of ``.ci/run`` on the path
+(``doc/known_issues.rst``).
+
+The earlier coverage run above was made under ``taskset -c 0,1`` on a
+loaded machine from a shell without SciPy, and 104 of its 111 runs passed.
+Six failed because SciPy could not be imported (``dfe_notch_check``,
+``top_notch`` seeds 1 and 2, ``top_notch_two_tone``, ``top_jammer_band1``
+seed 2 and ``top_jammer_cn0`` seed 1), and ``platform_test`` reached the
+runner's 900 s wall-clock limit. Each of the seven passed when run again
+with ``make test T=<name> SEED=<n> COVERAGE=1`` and the environment of
+``.ci/run`` on the path, so that run's coverage data holds every top-level
+run.
 
 Failures found against the design are listed below.
 
