@@ -2469,11 +2469,32 @@ models, and (Verilator) the packages of the testbench.
 Reduced ``olt_top``
 ^^^^^^^^^^^^^^^^^^^
 
-The netlist of the present RTL has 301,376 cells. Its synthesis, the
-netlist step of ``make gates_track_reduced``, took 2,544 s and 1,072 MB on a
-shared machine. Its cells have not been counted by unit.
+The netlist of the present RTL has 302,365 cells. It passes both harness
+runs and the reset check. Every dump and measurement record matches the
+model bit for bit. The times are elapsed times on a shared machine.
 
-The figures below come from earlier netlists of older RTL, made by the steps
+.. list-table:: Whole reduced netlist of the present RTL
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Step
+     - Result
+   * - Netlist (``make gates_reduced``, netlist step)
+     - 302,365 cells, 1,730 s, 1.1 GB
+   * - Cells as lookup tables
+     - 82 s, 2.7 GB
+   * - Icarus from X (``make gates_reduced``, reset step)
+     - Pass, 3,600 checks of 9 outputs over 400 cycles; compile 122 s,
+       3.1 GB, run 25 s
+   * - Verilator harness (``make gates_path_reduced``)
+     - Built in 689 s, 2.6 GB
+   * - ``top_gate_path`` seed 3 (``make gates_path_reduced``)
+     - Pass, 21,086 cycles in 3.9 s
+   * - ``top_track`` seed 3 (``make gates_track_reduced``)
+     - Pass, 1,456,354 cycles in 291 s
+
+The cells of the present netlist have not been counted by unit. The
+figures below come from earlier netlists of older RTL, made by the steps
 of ``make gates_reduced``, run one at a time as ``make gates_netlists``,
 ``make gates_reset`` and ``make gates_track`` with ``GATES_UNITS=olt_top
 GATES_PARAMS="Lanes=1 Cells=64"``, on a shared machine with a load average
@@ -2528,7 +2549,7 @@ near 18. Cells count the macros, one cell each.
      - 73,657
      - 57
 
-.. list-table:: Runs on the reduced netlist
+.. list-table:: Runs on the earlier reduced netlists
    :header-rows: 1
    :widths: 40 30 30
 
@@ -2567,22 +2588,22 @@ cells in 968 s at 1.1 GB, because the RTL had changed in between. That
 netlist was made from the RTL before the layout partitions and before the
 present first-dump rule of the loop engine.
 
-``top_track`` has not yet passed on a whole reduced netlist. Verilator did
-not finish with the cells as instances. With its default options it was
-stopped after 44 minutes in its front end at 3.0 GB (on the ``olt_loop``
-part alone, 339 of its 420 s went to module inlining). With
-``-fno-inline -fno-dfg`` the front end took 38 minutes at 5.1 GB and wrote
-652 C++ files (426 MB) whose two precompiled headers did not compile in 23
-minutes. With the cells written out as gates (``GATES_FLAT``), one statement
-per gate of the PDK's models, the front end was killed at 3.6 GB by the 7 GB
-memory limit that it shared with other builds. With one lookup table per
-cell output (220,785 tables, 73,701 flops, 17,369 inverters after the flops,
-10 clock gates and 57 macros), the front end finished in 10 min 21 s at 2.7
-GB and wrote 172 C++ files (250 MB), and the precompiled headers took
-4 min 39 s. The compile ran with ``GATES_REDUCED_COPT`` (``-O1`` for the
-per-cycle code, ``-O0`` for the rest) and two jobs at about a quarter of a
-core each, and it had compiled 164 of the 172 files after 62 minutes, when
-the time available ended.
+On that earlier netlist Verilator did not finish a harness with the cells
+as instances. With its default options it was stopped after 44 minutes in
+its front end at 3.0 GB (on the ``olt_loop`` part alone, 339 of its 420 s
+went to module inlining). With ``-fno-inline -fno-dfg`` the front end took
+38 minutes at 5.1 GB and wrote 652 C++ files (426 MB) whose two
+precompiled headers did not compile in 23 minutes. With the cells written
+out as gates, one statement per gate of the PDK's models, the front end was
+killed at 3.6 GB by the 7 GB memory limit that it shared with other builds.
+With one lookup table per cell output (220,785 tables, 73,701 flops, 17,369
+inverters after the flops, 10 clock gates and 57 macros), the front end
+finished in 10 min 21 s at 2.7 GB and wrote 172 C++ files (250 MB), and the
+precompiled headers took 4 min 39 s. That compile ran with
+``GATES_REDUCED_COPT`` (``-O1`` for the per-cycle code, ``-O0`` for the
+rest) and two jobs at about a quarter of a core each, and it was stopped after 62 minutes with 164 of
+the 172 files compiled. The lookup tables of ``GATES_FLAT`` are the form
+that the harness of the present netlist is built from.
 
 The RTL harness at the same size passes the same test (``make
 top_track_reduced SEED=3``): 1,456,354 cycles, 3 dump records and 1
@@ -2676,13 +2697,14 @@ Yosys wrote ``olt_top_rtl.v`` in 120 s with a peak of 1.1 GB. Icarus took
 1,984 s and 3.4 GB to compile the bench, most of it in its net connection
 and signal lookup, which grow with the size of a net and of a scope
 (``olt_loop`` alone takes about 4 minutes). The run itself took 30.7 s and
-1.0 GB. The check was also run once by hand against a stand-in ``olt_top``
-that left ``irq_o`` unknown, and it failed on all 400 cycles.
+1.0 GB. The check was also run once against a stand-in ``olt_top`` that left
+``irq_o`` unknown, which is not kept in the repository, and it failed on
+all 400 cycles.
 
 ``olt_acq`` was not synthesized at full size for this run, because it takes
 about an hour and 6.6 GB alone. ``olt_ctx`` was synthesized at full size but
-not simulated, because an Icarus compile with its 541,244 cells did not fit
-the time available.
+not simulated. The Icarus compile time grows with the size of a net and of
+a scope, and no compile with its 541,244 cells was run to its end.
 
 Mutation testing
 ~~~~~~~~~~~~~~~~
