@@ -87,7 +87,7 @@ Features not built or not reachable
 
    * - Item
      - Reason
-   * - Mutants proved equivalent
+   * - Mutants proved equivalent or waived
      - Rows 5, 11, 13 and 32 are proved equivalent by eqy on the present
        table, rows 11 and 13 with their lines in the clocked blocks of the
        loop engine's gated pipeline. eqy is not part of CI. Row 32 closes

@@ -2772,8 +2772,8 @@ renumbered to that line.
      - ``track_test``
      - 7
      - 1 (row 32)
-     - 0
      - 1 (row 37)
+     - 0
 
 ``track_test`` runs eight short top-level tests of the tracking engine
 against the model (``TRACK_CASES`` in ``dv/dv.mk``), so each tracking mutant
