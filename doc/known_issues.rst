@@ -196,7 +196,10 @@ Tests not run, failing or weak
        and PRN 8 seed 3 ended with ``DETECT`` clear (peak 1.98 times the
        floor, threshold 2), so it made no hand-off. With the new thresholds
        the ``acq_cold`` scenario of ``make test_long`` (``--prn 1-8 --cn0 40
-       --seed 1``) found 8 of 8 within half a chip and 250 Hz. The
+       --seed 1``) found 8 of 8 within half a chip and 250 Hz, on the RTL
+       before the later acquisition changes. The scenario fails only on a
+       mismatch with the model, not on this count, and the count of the
+       ``make test_long`` run on the present RTL is not given here. The
        single-PRN runs were not repeated.
    * - C/N0 under interference
      - ``top_jammer_cn0`` holds the mean of four windows of 8 dumps within

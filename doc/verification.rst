@@ -2107,10 +2107,14 @@ about an hour.
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking
        (``make acq_cold_scenario``)
      - Long
-     - Pass, PRN 1 to 8, seed 1 (55,087,468 cycles, run before the last
-       change to refused searches), every result, dump and measurement
-       against the model. PRN 3 and PRN 8 end 266 Hz and 258 Hz from truth
-       after the refinement, one step off, with the code phase within half
-       a chip, and both track. PRN 3 alone, seed 1, passed on the final
-       design (8,048,075 cycles).
+     - Pass, PRN 1 to 8, seed 1, in the ``make test_long`` run on the
+       present RTL (2,037 s), every result, dump and measurement against the
+       model. The scenario prints how many searches end within half a chip
+       and 250 Hz but does not fail on it. An earlier ``make test_long``
+       run, after the change to the requantizer's reset thresholds, found 8
+       of 8. A run before that change (55,087,468 cycles, also before the
+       last change to refused searches) ended PRN 3 and PRN 8 266 Hz and
+       258 Hz from truth after the refinement, one step off, with the code
+       phase within half a chip, and both tracked (``doc/known_issues.rst``,
+       Cold searches through the front end).
 
