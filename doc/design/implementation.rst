@@ -358,7 +358,7 @@ These paths failed in the previous full-design run, before the last
 pipelining of the capture buffer and the peak detector and before the
 tracking register port was registered. Those two units were then
 synthesized on their own, and ``olt_acq`` as a whole, with the earlier flow
-script and the macro libraries added, because a full run takes about 45
+script and the macro libraries added, because a full run takes 80 to 105
 minutes. Each unit alone gives a third of the cycle to the logic outside its
 ports, so these runs are stricter than the full design on port paths.
 
