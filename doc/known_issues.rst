@@ -199,8 +199,8 @@ Tests not run, failing or weak
        --seed 1``) found 8 of 8 within half a chip and 250 Hz, on the RTL
        before the later acquisition changes. The scenario fails only on a
        mismatch with the model, not on this count, and the count of the
-       ``make test_long`` run on the present RTL is not given here. The
-       single-PRN runs were not repeated.
+       ``make test_long`` run on the present RTL, which passed, is not
+       recorded. The single-PRN runs were not repeated.
    * - C/N0 under interference
      - ``top_jammer_cn0`` holds the mean of four windows of 8 dumps within
        3 dB of truth, and passes with seeds 1, 2 and 3, at 1.8 dB below
