@@ -317,10 +317,10 @@ The test fails unless all of the following hold:
 
 Unlike ``top_track``, the test runs no C/A code and no 1 ms integration.
 Neither test has enough dumps for a lock flag or a C/N0 estimate to be set.
-When the model applied the updates two frames late, or did not apply their
-rates, the test failed on the measurement entries, and in the second case
-also on the fourth dumps. These runs changed the harness temporarily
-and were not committed.
+The test was run against two altered copies of the harness, whose model
+applied the updates two frames late or did not apply their rates. It
+failed on the measurement entries with both, and with the second also on
+the fourth dumps. Neither copy is kept in the repository.
 
 You run it with these commands, the second and third at the reduced size
 on the RTL:
