@@ -51,8 +51,8 @@ Missed targets and sizes
      - The whole reduced netlist of ``make gates_reduced`` (``Lanes = 1``,
        ``Cells = 64``) passes ``top_track`` and ``top_gate_path`` bit for bit
        and leaves reset from X in Icarus with every control output known,
-       on the present RTL (README). The full-size block has not been simulated as gates. At full
-       size only ``olt_regs``, ``olt_time``, ``olt_dfe``, ``olt_codemem``,
+       on the present RTL (README). The full-size block has not been
+       simulated as gates. At full size only ``olt_regs``, ``olt_time``, ``olt_dfe``, ``olt_codemem``,
        ``olt_dma`` and ``olt_loop`` were, inside the RTL of the rest (``make
        gates``), on the RTL before the idle clock gates, the first-dump rule
        and the notch change. No delays are simulated. The gate-level
@@ -177,7 +177,7 @@ Tests not run, failing or weak
        proofs section of the design). The path from the frame into dump and
        measurement records past 2\ :sup:`32` frames, and the PPS and epoch
        comparisons there, are not proved, and those properties have no
-       concurrent twin in the testbenches yet.
+       concurrent twin in the testbenches.
    * - Cold searches through the front end
      - The refinement keeps the strongest of the grid frequency and the half
        steps either side. At 40 dB-Hz noise moves the largest sum by about

@@ -1065,10 +1065,10 @@ are unchanged (see the formal proofs in the design documents, Engines).
 limit on each and restarts, which on the AXI response task cost 958,254
 SAT calls against 348,006 for the same proof with the outputs ORed
 together (``yosys-abc`` on the task's model with the command that
-SymbiYosys runs). A failing assertion is still named, because SymbiYosys replays
-the trace on the whole model. This was checked with a deliberately broken
-copy of the requantizer harness, in which ``rq_range_a`` was reported
-failed at step 3.
+SymbiYosys runs). A failing assertion is still named, because SymbiYosys
+replays the trace on the whole model. A run on a copy of the requantizer
+harness with a deliberate test bug reported ``rq_range_a`` failed at
+step 3.
 
 The DMA and platform testbenches are now built with their checkers by
 ``make test`` itself, and ``formal_unit_sva`` reads their runs from

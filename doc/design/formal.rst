@@ -1014,7 +1014,7 @@ the harnesses in these points:
 - The harness-only invariants (``cm_shadow_room_a``, ``dma_tally_match_a``,
   ``dma_slot_match_a``, ``dma_split_slot_a``, ``dma_split_follow_a``) have
   no twin.
-- The time base properties have no twin checker yet. Only the design's own
+- The time base properties have no twin checker. Only the design's own
   ``count_next_a`` runs in simulation, in every test that has the time
   base.
 
