@@ -228,7 +228,7 @@ Every other failure, time-out or test that cannot run fails the run. Logs go
 to ``build/sim/logs``.
 
 The CI suite, ``dv/tests/suite.txt``, holds the unit tests and every
-top-level test, with the stimulus of a test drawn from its seed on two seeds.
+top-level test outside ``make test_long``, with the stimulus of a test drawn from its seed on two seeds.
 A test whose stimulus is fixed (the seed changes only the noise, the AXI
 ready pattern left at 100 % and the random start state) runs on one seed.
 ``make test_long`` keeps what does not fit the CI budget: the ``acq_cold``
@@ -439,8 +439,8 @@ its own. In a profile of the same run, the loop engine's share rose from
 runs side by side on a shared machine (``olt_sim --test top_track --seed
 3``, old and new plain builds) took 131.6 s and 129.4 s of CPU time in all,
 2 % less, with pairs ranging from 15 % faster to 7 % slower. The 83
-top-level runs of the CI suite passed on the coverage build with this
-change, each ending on the same cycle as before, and their merged coverage
+top-level runs that the CI suite then held passed on the coverage build
+with this change, each ending on the same cycle as before, and their merged coverage
 (``make coverage COVERAGE=1``) gave the same line, branch and cover-point
 figures.
 
@@ -665,8 +665,8 @@ The test stage took 61 % of the 45-minute run, and in it
 ``top_e1_track`` and ``top_cn0_first``, which need their full C/N0
 windows, were the two longest runs.
 
-The ten longest runs of ``make test`` in an earlier run (71 min 6 s) took a third of the
-test stage, and every one is a top-level test that tracks for several
+The ten longest runs of ``make test`` in an earlier run (71 min 6 s) took
+a third of the test stage, and every one is a top-level test that tracks for several
 milliseconds of signal:
 
 .. list-table::
@@ -787,7 +787,8 @@ equivalent by eqy in about 8 minutes (``python3
 dv/mutants/eqy/run_eqy.py --id 32 --depth 1 --sat-timeout 20``), and row 37
 is now waived. On a loaded machine that sat limit proved too short, so the
 proof now gives sat 120 s per partition. The whole ``make mutants`` stage
-was not run again.
+was not timed with this step alone. The whole runs of ``.ci/run`` above
+came later and include it.
 
 Reusing the test stage
 ~~~~~~~~~~~~~~~~~~~~~~
