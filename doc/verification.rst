@@ -1139,7 +1139,9 @@ about 20 on 8 cores the earlier ``keep`` task reached its 600 s limit, and
 so did ``primed`` at the reduced range with its anytime schedule, although
 it took 51 s of CPU time alone. ``python3 dv/formal/run_formal.py
 olt_acq_replica`` passed the single task in 186 s of wall time on the same
-loaded machine. ``make formal`` as a whole was not run again.
+loaded machine. A later whole ``make formal FORMAL_OWN_RUNS=1`` passed
+all 121 properties of ``formal_proofs`` and the 10 checks of
+``formal_unit_sva`` (formal proofs section of the design).
 
 ``make mutants UNITS="dma platform" MUTANT_JOBS=2`` ran the six DMA and
 platform rows against the benches with the checkers, with the record of
