@@ -2092,10 +2092,10 @@ about an hour.
        restart came at arrival 19,656 (seed 1) and 18,642 (seed 2), and the
        second capture opened at arrival 21,281 with both. Code error -0.069
        and +0.131 chip. Two deliberate test bugs, each applied to a copy
-       of the model and never committed, fail seed 1: the hand-off made
-       despite the restart (``STATUS.HO_DONE`` expected set) and the gap
-       counted by sample count (the design ends the search before the
-       model's last capture closes).
+       of the model that is not kept in the repository, failed seed 1:
+       the hand-off made despite the restart (``STATUS.HO_DONE`` expected
+       set) and the gap counted by sample count (the design ends the
+       search before the model's last capture closes).
    * - ``top_time_stop_phase``
      - ``CTRL.ENABLE`` cleared 1 to 11 cycles after a band-0 strobe, each
        time after 300 frames, and set again: no design assertion, a
