@@ -1977,8 +1977,8 @@ dump and measurement records are compared bit for bit. Most tests use a
 511-chip memory code at 10.23 Mcps, whose capture takes 1 ms instead of the
 10 ms of a GPS C/A capture. You run the cold-search scenario with
 ``./build/olt_sim --scenario acq_cold --prn 1-8 --cn0 40``; each C/A search
-takes about 6.5 million cycles with its 10 ms capture, so eight PRNs run for
-about an hour.
+takes about 6.5 million cycles with its 10 ms capture, and eight PRNs took
+2,037 s in the ``make test_long`` run on the present RTL.
 
 .. list-table::
    :header-rows: 1
