@@ -1293,8 +1293,8 @@ these runs is compared with the model, so a pass includes that comparison.
        rise at ``k + 5``, and an edge detected in the release cycle.
      - CI
      - Pass, seeds 1 and 2 (3,360 cycles with seed 1). ``pps_o`` matches
-       the model in every cycle, and every capture and ``irq_o`` rise
-       matches.
+       the model in every cycle, every capture matches, and ``irq_o`` rises
+       at ``k + 5`` in every slot.
    * - ``top_latency_def``
      - Worst latency of each batch of 96 merges, from the probe and the dump
        frame, equals ``LATENCY_MAX``
