@@ -52,10 +52,10 @@ Missed targets and sizes
        ``Cells = 64``) passes ``top_track`` and ``top_gate_path`` bit for bit
        and leaves reset from X in Icarus with every control output known,
        on the present RTL (README). The full-size block has not been
-       simulated as gates. At full size only ``olt_regs``, ``olt_time``, ``olt_dfe``, ``olt_codemem``,
-       ``olt_dma`` and ``olt_loop`` were, inside the RTL of the rest (``make
-       gates``), on the RTL before the idle clock gates, the first-dump rule
-       and the notch change. No delays are simulated. The gate-level
+       simulated as gates. At full size only ``olt_regs``, ``olt_time``,
+       ``olt_dfe``, ``olt_codemem``, ``olt_dma`` and ``olt_loop`` were,
+       inside the RTL of the rest (``make gates``), on the RTL before the
+       idle clock gates, the first-dump rule and the notch change. No delays are simulated. The gate-level
        netlists keep the merge probe register of ``olt_ctx_shared`` for the
        harness, which the netlist of ``make synth`` does not have.
    * - CI time
