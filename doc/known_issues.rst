@@ -51,31 +51,22 @@ Missed targets and sizes
      - The whole reduced netlist of ``make gates_reduced`` (``Lanes = 1``,
        ``Cells = 64``) passes ``top_track`` and ``top_gate_path`` bit for bit
        and leaves reset from X in Icarus with every control output known,
-       on the present RTL (README). The full-size block has not been simulated as gates. At full
-       size only ``olt_regs``, ``olt_time``, ``olt_dfe``, ``olt_codemem``,
-       ``olt_dma`` and ``olt_loop`` were, inside the RTL of the rest (``make
-       gates``), on the RTL before the idle clock gates, the first-dump rule
-       and the notch change. No delays are simulated. The gate-level
+       on the present RTL (README). The full-size block has not been
+       simulated as gates. At full size only ``olt_regs``, ``olt_time``,
+       ``olt_dfe``, ``olt_codemem``, ``olt_dma`` and ``olt_loop`` were,
+       inside the RTL of the rest (``make gates``), on the RTL before the
+       idle clock gates, the first-dump rule and the notch change. No delays are simulated. The gate-level
        netlists keep the merge probe register of ``olt_ctx_shared`` for the
        harness, which the netlist of ``make synth`` does not have.
    * - CI time
-     - CI is aimed at half an hour and at most 45 minutes on two idle cores.
-       After two attempts the best figure is 45 min 14 s for the whole
-       ``.ci/run`` under ``taskset -c 0,1`` in a clean clone, with two
-       layouts running on the other cores (set-up, lint, elab and coverage
-       build 4 min 12 s, tests and coverage 27 min 28 s, proofs 4 min 50 s,
-       mutants 8 min 44 s; ``doc/verification.rst``). The half hour is
-       missed by about 15 minutes, and the 45 minutes by 14 s. No run on
-       idle cores was made. On the present RTL, ``.ci/run`` under
-       ``taskset -c 0,1`` in a clean clone, beside layouts and builds on the
-       other six cores, took 49 min 9 s: lint, elab, 113 of 113 test runs,
-       coverage (98.3 % lines, 98.0 % branches, 16 of 16 cover points) and
-       106 properties passed, and its mutant stage failed on three rows
-       whose lines had moved. With the rows moved, ``make mutants`` passed
-       alone (25 killed, 4 proved equivalent, 1 waived). Most of the time is simulation of the design,
-       and the two longest runs, ``top_e1_track`` and ``top_cn0_first``,
-       need their full C/N0 windows. Cheaper sampling of the remaining
-       concurrent assertions is the next step.
+     - CI is aimed at half an hour. The last CI run of the present sources
+       passed ``.ci/run`` in 30 min 49 s (1,849 s) on the CI machine, 49 s
+       over. Earlier runs on two loaded cores and their stage times are in
+       ``doc/verification.rst`` (CI time). Most of the time is simulation
+       of the design, and the longest runs, such as ``top_e1_track`` and
+       ``top_jammer_cn0``, need their full C/N0 windows. Verilator samples
+       the operands of every concurrent assertion in every evaluation, and
+       the remaining assertions have not been given a cheaper form.
    * - Loop multiplier margin
      - The loop engine alone meets 480 MHz by +42.1 ps (``make synth
        SYN_TOP=olt_loop SYN_FILELIST=rtl/olt_loop.f``), on the discriminator
@@ -96,7 +87,7 @@ Features not built or not reachable
 
    * - Item
      - Reason
-   * - Mutants proved equivalent
+   * - Mutants proved equivalent or waived
      - Rows 5, 11, 13 and 32 are proved equivalent by eqy on the present
        table, rows 11 and 13 with their lines in the clocked blocks of the
        loop engine's gated pipeline. eqy is not part of CI. Row 32 closes
@@ -186,7 +177,7 @@ Tests not run, failing or weak
        proofs section of the design). The path from the frame into dump and
        measurement records past 2\ :sup:`32` frames, and the PPS and epoch
        comparisons there, are not proved, and those properties have no
-       concurrent twin in the testbenches yet.
+       concurrent twin in the testbenches.
    * - Cold searches through the front end
      - The refinement keeps the strongest of the grid frequency and the half
        steps either side. At 40 dB-Hz noise moves the largest sum by about
@@ -205,8 +196,11 @@ Tests not run, failing or weak
        and PRN 8 seed 3 ended with ``DETECT`` clear (peak 1.98 times the
        floor, threshold 2), so it made no hand-off. With the new thresholds
        the ``acq_cold`` scenario of ``make test_long`` (``--prn 1-8 --cn0 40
-       --seed 1``) found 8 of 8 within half a chip and 250 Hz. The
-       single-PRN runs were not repeated.
+       --seed 1``) found 8 of 8 within half a chip and 250 Hz, on the RTL
+       before the later acquisition changes. The scenario fails only on a
+       mismatch with the model, not on this count, and the count of the
+       ``make test_long`` run on the present RTL, which passed, is not
+       recorded. The single-PRN runs were not repeated.
    * - C/N0 under interference
      - ``top_jammer_cn0`` holds the mean of four windows of 8 dumps within
        3 dB of truth, and passes with seeds 1, 2 and 3, at 1.8 dB below
