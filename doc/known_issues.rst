@@ -64,9 +64,8 @@ Missed targets and sizes
        over. Earlier runs on two loaded cores and their stage times are in
        ``doc/verification.rst`` (CI time). Most of the time is simulation
        of the design, and the longest runs, such as ``top_e1_track`` and
-       ``top_jammer_cn0``, need their full C/N0 windows. Verilator samples
-       the operands of every concurrent assertion in every evaluation, and
-       the remaining assertions have not been given a cheaper form.
+       ``top_jammer_cn0``, need their full C/N0 windows. The concurrent
+       assertions add to it, and no cheaper form of them has been tried.
    * - Loop multiplier margin
      - The loop engine alone meets 480 MHz by +42.1 ps (``make synth
        SYN_TOP=olt_loop SYN_FILELIST=rtl/olt_loop.f``), on the discriminator
