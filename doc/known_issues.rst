@@ -175,9 +175,13 @@ Tests not run, failing or weak
        against section 0 alone (``SEED`` 1, after 20 ms of settling). In the
        first few milliseconds of the one-CW case the spare section sits
        near -0.3 MHz, inside the signal's main lobe.
-   * - DMA mutant 3
-     - Mutant 3 is caught only by the stress test's floor on published
-       records, a throughput check rather than a data check.
+   * - Valid before ready at the top level
+     - Only the DMA unit test ``ready_after_valid`` runs a memory that
+       raises ``awready`` and ``wready`` only beside their valid, and it
+       catches mutant row 3, which waits for ``wready``, on records missing
+       from the rings. The AXI memory of the top-level harness draws its
+       readies whatever the valid, so no top-level test checks that the
+       block never waits for a ready.
    * - Time base carry
      - No test runs 2\ :sup:`32` frames. The carries of the sample count, the
        ``COUNT_LO`` and ``COUNT_HI`` pair, the count in the frame to the

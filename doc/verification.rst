@@ -118,6 +118,41 @@ produce, so no test answers code words after random grant delays or sends
 updates after random delays with stale generation counts and clear apply
 bits.
 
+DMA unit testbench
+~~~~~~~~~~~~~~~~~~
+
+``test-dma`` runs the unit testbench of ``olt_dma`` (design guide, DMA
+rings, Unit testbench). Its memory normally draws ``awready`` and ``wready``
+at random in every cycle, whatever the valid. In ``ready_after_valid`` it
+raises each ready, with a chance of 0.7, only in a cycle in which the
+matching valid is high. The AXI4 rules allow a subordinate to wait for the
+valid, and forbid a manager to wait for the ready (AMBA AXI protocol
+specification, sections Handshake process and Dependencies between channel
+handshake signals), so the unit must send every record to such a memory.
+The test runs dump records and two epochs, lets the firmware model read for
+4,000 more cycles, and then requires that every record handed to the unit
+is in its ring and equal to the bench's formatting from the interface
+specification, with no drops and one interrupt per record.
+
+Mutant row 3 (``||`` to ``&&`` in the load condition of the write data
+register of ``olt_dma_axi``) loads a beat only while ``wready`` is high and
+the register is empty, so it waits for the ready. Against a memory that
+draws its readies freely it only slows the write data to at most one beat
+every two cycles, and only the floor of ``stress`` on published records
+caught it. ``ready_after_valid`` now kills it on missing data:
+``make mutants UNITS=dma MUTANT_IDS=3`` stopped at ``dump records published:
+got 0 want 128`` and ``measurement records published: got 0 want 1``, and
+a copy with the row applied failed the same way at seeds 2 and 3.
+``make mutants UNITS=dma`` killed all three rows, rows 1 and 2 in ``regs``
+by the assertions ``engine_quiet_a`` and ``resp_after_data_a``.
+``test-dma`` passed seeds 1 and 2 with the new test, and
+``python3 dv/formal/run_unit_sva.py --bench dma --own-runs``, which now
+also runs ``ready_after_valid``, passed 9 of 9. The test runs 8,616
+cycles in 0.02 s of CPU time. ``make test-dma`` took 0.83 to 0.98 s of CPU
+time before and 0.79 to 0.81 s after, three runs each on a loaded machine,
+so the change is within the spread. The top-level AXI memory still draws
+its readies freely (``doc/known_issues.rst``).
+
 Running
 -------
 

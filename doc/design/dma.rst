@@ -226,7 +226,9 @@ Unit testbench
 The testbench in ``dv/unit/dma`` is a Verilator C++ bench around a wrapper
 that packs the record structs by field name. It models the memory with a
 programmable write latency, random ``awready`` and ``wready``, and an error
-response on one chosen address. Memory is updated when a burst's response is
+response on one chosen address. In one test the memory raises each ready
+only in a cycle in which the matching valid is high, as an AXI4 subordinate
+may. Memory is updated when a burst's response is
 sent, so a record published too early is read stale. A firmware model reads
 ``WR_IDX``, checks each record against its own formatting of the fields
 from the interface specification, and writes ``RD_IDX``. It checks that
@@ -248,6 +250,10 @@ starts from random register contents.
        disabled ring and at a full measurement ring
    * - ``basic``
      - Both rings with room, no drops allowed
+   * - ``ready_after_valid``
+     - Both rings against a memory whose ``awready`` and ``wready`` follow
+       their valid, every record published, no drops and one interrupt per
+       record
    * - ``coalesce``
      - Interrupts by count and by timeout
    * - ``meas_timing``

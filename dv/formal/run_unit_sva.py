@@ -12,7 +12,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import results_path, source_digest  # noqa: E402
 
-DMA_TESTS = ["regs", "basic", "coalesce", "meas_timing", "error", "reset", "stress", "room_edge"]
+DMA_TESTS = ["regs", "basic", "ready_after_valid", "coalesce", "meas_timing", "error", "reset", "stress", "room_edge"]
 
 # Unit test targets of make test whose benches carry the checkers, and the folders they build in
 STAGE_RUNS = {"dma": ("test-dma", "dma/obj"), "platform": ("platform_test", "platform/tb")}

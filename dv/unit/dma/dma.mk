@@ -1,7 +1,7 @@
 # DMA unit testbench
 
 DMA_BUILD := $(BUILD)/dma
-DMA_TESTS := regs basic coalesce meas_timing error reset stress large_ring room_edge
+DMA_TESTS := regs basic ready_after_valid coalesce meas_timing error reset stress large_ring room_edge
 DMA_SIM := $(DMA_BUILD)/obj/Volt_dma_tb
 
 # The formal checkers are bound in, and make formal reads this bench's runs from the test record

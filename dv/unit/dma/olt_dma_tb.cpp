@@ -252,6 +252,9 @@ class Bench {
   int latency_ = 20;
   double aw_ready_p_ = 1.0;
   double w_ready_p_ = 1.0;
+  bool ready_after_valid_ = false;
+  bool aw_offer_ = false;
+  bool w_offer_ = false;
   uint64_t error_addr_ = ~0ull;
   int error_resp_ = 0;
 
@@ -269,6 +272,8 @@ class Bench {
   bool w_held_ = false;
   uint64_t w_held_data_ = 0;
   bool w_held_last_ = false;
+  uint64_t aw_stalls_ = 0;
+  uint64_t w_stalls_ = 0;
   std::map<uint64_t, uint64_t> b_cycle_;  // burst end address to response cycle
   RingCfg ring_[2];
 
@@ -432,6 +437,13 @@ class Bench {
     top_->clk_i = 0;
     top_->eval();
 
+    // Raise each ready only beside its valid
+    if (ready_after_valid_) {
+      top_->m_axi_awready_i = aw_offer_ && top_->m_axi_awvalid_o;
+      top_->m_axi_wready_i = w_offer_ && top_->m_axi_wvalid_o;
+      top_->eval();
+    }
+
     // Sample the handshakes of this cycle
     bool aw_hs = top_->m_axi_awvalid_o && top_->m_axi_awready_i;
     bool w_hs = top_->m_axi_wvalid_o && top_->m_axi_wready_i;
@@ -532,8 +544,10 @@ class Bench {
       b_q_.pop_front();
       outstanding_--;
     }
-    top_->m_axi_awready_i = chance(aw_ready_p_);
-    top_->m_axi_wready_i = chance(w_ready_p_);
+    aw_offer_ = chance(aw_ready_p_);
+    w_offer_ = chance(w_ready_p_);
+    top_->m_axi_awready_i = aw_offer_ && !ready_after_valid_;
+    top_->m_axi_wready_i = w_offer_ && !ready_after_valid_;
     if (!top_->m_axi_bvalid_i || b_hs) {
       bool ready = !b_q_.empty() && b_q_.front().due <= cycle_;
       top_->m_axi_bvalid_i = ready;
@@ -607,6 +621,8 @@ class Bench {
       fail("write data withdrawn while stalled");
     }
     w_held_ = top_->m_axi_wvalid_o && !w_hs;
+    aw_stalls_ += aw_held_;
+    w_stalls_ += w_held_;
     w_held_data_ = top_->m_axi_wdata_o;
     w_held_last_ = top_->m_axi_wlast_o;
     if (!top_->m_axi_bready_o && top_->m_axi_bvalid_i) fail("bready low with a response waiting");
@@ -712,7 +728,7 @@ class Bench {
   }
 
   // Drain every record while the firmware keeps reading
-  void settle() {
+  void settle(uint64_t limit = 200000) {
     rec_p_ = 0;
     uint64_t start = cycle_;
     int quiet = 0;
@@ -723,7 +739,7 @@ class Bench {
       if (ring_[kMeas].enable) service(kMeas);
       bool busy = bursts != aw_count_ || !aw_q_.empty() || !b_q_.empty() || latch_valid_;
       quiet = busy ? 0 : quiet + 1;
-      if (cycle_ - start > 200000) {
+      if (cycle_ - start > limit) {
         fail("traffic never drained");
         break;
       }
@@ -801,6 +817,47 @@ int test_basic(Bench& tb) {
               tb.cycle_ - 2000, idle_edges);
   tb.expect_eq("engine clock edges while both rings are idle", idle_edges, 0);
   if (edges == 0) tb.fail("engine clock never ran");
+  return 0;
+}
+
+// A memory that holds awready and wready low until it sees the matching valid, as AXI4 allows
+int test_ready_after_valid(Bench& tb) {
+  tb.latency_ = 30;
+  tb.ready_after_valid_ = true;
+  tb.aw_ready_p_ = 0.7;
+  tb.w_ready_p_ = 0.7;
+  std::printf("ready_after_valid: latency 30, awready and wready 0.7 only while valid is high\n");
+  tb.setup_ring(kDump, 0xA0000000, 256, 1, 0);
+  tb.setup_ring(kMeas, 0xA1000FC0, 4, 1, 0);
+  tb.rec_p_ = 0.05;
+  uint32_t seq = 0;
+  for (int round = 0; round < 16; round++) {
+    if (round % 8 == 0 && !tb.latch_valid_) tb.epoch(seq++);
+    tb.idle(250);
+    tb.service(kDump);
+    tb.service(kMeas);
+  }
+
+  // Check the rings after a fixed drain, so that a manager stuck waiting for ready fails on its missing records
+  tb.rec_p_ = 0;
+  tb.run(4000, 250);
+  std::printf("ready_after_valid: %" PRIu64 " of %" PRIu64 " dump and %" PRIu64
+              " of %u measurement records in memory and checked\n",
+              tb.published_[kDump], tb.taken_count_, tb.published_[kMeas], seq);
+  std::printf("ready_after_valid: awvalid stalled %" PRIu64 " cycles, wvalid %" PRIu64 "\n", tb.aw_stalls_,
+              tb.w_stalls_);
+  tb.expect_eq("dump records published", tb.published_[kDump], tb.taken_count_);
+  tb.expect_eq("measurement records published", tb.published_[kMeas], seq);
+  tb.expect_eq("dump drops", tb.rd(reg(kDump, kDropCount)), 0);
+  tb.expect_eq("measurement drops", tb.rd(reg(kMeas, kDropCount)), 0);
+  tb.expect_eq("loop drops", tb.loop_drops_, 0);
+  tb.expect_eq("latch releases after all entries", tb.full_releases_, seq);
+  tb.expect_eq("dump interrupts", tb.irq_[kDump], tb.published_[kDump]);
+  tb.expect_eq("measurement interrupts", tb.irq_[kMeas], tb.published_[kMeas]);
+  if (tb.taken_count_ == 0) tb.fail("no dump record handed to the unit");
+  tb.expect_eq("epochs taken", seq, 2);
+  if (tb.aw_stalls_ == 0 || tb.w_stalls_ == 0) tb.fail("no valid was held against a low ready");
+  tb.settle(20000);
   return 0;
 }
 
@@ -1302,6 +1359,7 @@ int main(int argc, char** argv) {
   tb.hw_reset(5);
   tb.idle(3);
   if (test == "basic") test_basic(tb);
+  else if (test == "ready_after_valid") test_ready_after_valid(tb);
   else if (test == "stress") test_stress(tb);
   else if (test == "meas_timing") test_meas_timing(tb);
   else if (test == "error") test_error(tb);
