@@ -153,7 +153,10 @@ it again restarts the count at zero. ``CTRL.ENABLE`` may be cleared in any
 cycle. A frame whose window has not ended when the write takes effect is
 dropped whole, together with any sample of it that is still in the front
 end, so no frame reaches the channels or the acquisition capture while the
-time base is stopped.
+time base is stopped. A frame whose read stages have begun when the write
+takes effect reaches only the slots read before that cycle. The channels
+of the later slots never see it, and a channel that is tracking across the
+stop should be restarted.
 
 The frame whose band-0 strobe arrives in cycle ``t`` is processed by the
 tracking channel in slot ``s`` in cycle ``t + 24 + s`` (``FrameLatency`` is

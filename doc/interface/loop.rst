@@ -385,8 +385,10 @@ sample to the engine (96 dumps at one per 8 cycles) and the engine has
 stored the channel's state before its next dump. Every integration of at
 least 20 chips meets this at any allowed code rate, and the channel rules
 refuse a shorter one (see `Start`_).
-The tracking soft reset discards every dump in the engine (no update or
-record follows for them) and clears ``valid`` for every channel.
+The tracking soft reset clears ``valid`` for every channel. The dumps
+already in the engine are handled as the ``TRACK`` row of the soft resets
+gives: a dump read early enough still produces its record, and the updates
+of all of them are dropped.
 
 Register accesses in 0x700 to 0x7FF other than a read of
 ``LOOP_DROP_COUNT`` are refused.

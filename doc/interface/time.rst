@@ -67,8 +67,11 @@ capture is made when cycle ``k`` lies before frame 0, or when the time base
 does not run in every cycle from ``k`` to ``k + 2``.
 
 A capture is held until you read ``TM_COUNT_HI``, so read ``TM_STATUS`` and
-``TM_COUNT_LO`` first. An edge detected while a capture is held is not
-captured and sets ``TM_STATUS.OVERRUN``, and it does not raise the interrupt.
+``TM_COUNT_LO`` first. An edge that would be captured by the rules above
+but is detected while a capture is held is not captured and sets
+``TM_STATUS.OVERRUN``, and it does not raise the interrupt. An edge whose
+cycles ``k`` to ``k + 2`` are not all run by the time base leaves
+``OVERRUN`` as it is.
 The read of ``TM_COUNT_HI`` releases the capture and clears ``OVERRUN`` at
 the end of its first access cycle. An edge detected in that cycle is
 captured as a new mark.
