@@ -194,18 +194,14 @@ module olt_lock_cn0
     stage_d[13].nbp = stage_q[12].mean_square_i + 32'(product);
 
     // Bring the ratio operands into CORDIC range
-    stage_d[14].ratio_max = stage_q[13].nbp | stage_q[13].wbp;
-    length = bit_length(stage_q[14].ratio_max);
-    shift = '0;
-    if (length > 6'd18) begin
-      stage_d[15].ratio_x = 18'(stage_q[14].wbp >> (length - 6'd18));
-      stage_d[15].ratio_y = 18'(stage_q[14].nbp >> (length - 6'd18));
-    end else begin
-      stage_d[15].ratio_x = 18'(stage_q[14].wbp);
-      stage_d[15].ratio_y = 18'(stage_q[14].nbp);
-    end
-    stage_d[16].ratio_zero = (stage_q[15].ratio_x == '0);
-    stage_d[16].ratio_full = (stage_q[15].ratio_y >= stage_q[15].ratio_x);
+    length = bit_length(stage_q[13].nbp | stage_q[13].wbp);
+    stage_d[14].ratio_shift = (length > 6'd18) ? length - 6'd18 : '0;
+    stage_d[15].ratio_x = 18'(stage_q[14].wbp >> stage_q[14].ratio_shift);
+    stage_d[15].ratio_y = 18'(stage_q[14].nbp >> stage_q[14].ratio_shift);
+
+    // Classify the ratio before the request, so the request leaves from flops
+    stage_d[15].ratio_zero = (stage_d[15].ratio_x == '0);
+    stage_d[15].ratio_full = (stage_d[15].ratio_y >= stage_d[15].ratio_x);
 
     // Turn the ratio into the two terms of the estimate
     if (stage_q[StageRatioDone].ratio_zero) begin
@@ -327,8 +323,8 @@ module olt_lock_cn0
   always_comb begin
     cordic_req_o = '0;
     if (valid_q[StageCn0Ratio]) begin
-      cordic_req_o.valid = (stage_q[StageCn0Ratio].ratio_x != '0) &&
-          (stage_q[StageCn0Ratio].ratio_y < stage_q[StageCn0Ratio].ratio_x);
+      cordic_req_o.valid = !stage_q[StageCn0Ratio].ratio_zero &&
+          !stage_q[StageCn0Ratio].ratio_full;
       cordic_req_o.mode = CordicLinear;
       cordic_req_o.x = CordicWidth'(stage_q[StageCn0Ratio].ratio_x);
       cordic_req_o.y = CordicWidth'(stage_q[StageCn0Ratio].ratio_y);

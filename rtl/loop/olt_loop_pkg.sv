@@ -175,7 +175,7 @@ package olt_loop_pkg;
     logic [PowerWidth-1:0] wbp;
     logic [2*NormWidth-1:0] mean_square_i;
     logic [PowerWidth-1:0] nbp;
-    logic [PowerWidth-1:0] ratio_max;
+    logic [5:0] ratio_shift;
     logic [17:0] ratio_x;
     logic [17:0] ratio_y;
     logic ratio_zero;
