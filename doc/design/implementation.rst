@@ -1160,13 +1160,12 @@ route was paused to keep the machine's memory free for
 ``olt_lane_ctx_acc``), and the memory is the peak of the largest step.
 
 The port delays differ between the layouts. Every layout in the table
-except ``olt_loop_filter`` was made with a third of the cycle outside every
-port, before the entries of `Ports with logic on both sides`_ were in
-``syn/pnr/constraint.sdc``. Sign-off reads the constraints that the flow
-wrote with the layout, and `Ports with logic on both sides`_ gives five of
-these layouts timed against the table. ``olt_time`` was
-laid out before its last read data change, and the others on the present
-RTL.
+except ``olt_loop_filter`` and ``olt_time`` was made with a third of the
+cycle outside every port, before the entries of `Ports with logic on both
+sides`_ were in ``syn/pnr/constraint.sdc``. Sign-off reads the constraints
+that the flow wrote with the layout, and `Ports with logic on both sides`_
+gives five of these layouts timed against the table. ``olt_time`` was laid
+out again on the present RTL with the entries of the table in force.
 
 .. list-table:: Partitions that pass sign-off, ``make pnr PNR_UNITS=<unit> PNR_OUT=build/pnr PNR_CORES=<threads>``
    :header-rows: 1
@@ -1191,13 +1190,13 @@ RTL.
      - 20 min, 8.5 GB, 6
      - pass
    * - ``olt_time``
-     - 11,018 (0 macros), 44 %
-     - 0, 11,026 / 0
-     - +19.23 / +364.03
-     - +63.34 / +15.90
-     - 146.43 (141.64 to 154.06)
-     - 82.70 (77.76 to 90.03)
-     - 19 min, 4.2 GB, 3
+     - 11,392 (0 macros), 44 %
+     - 0, 11,393 / 0
+     - +26.56 / +300.58
+     - +63.31 / +17.64
+     - 146.31 (135.22 to 153.35)
+     - 82.76 (75.17 to 88.61)
+     - 18 min, 4.3 GB, 3
      - pass
    * - ``olt_dfe``
      - 26,179 (0 macros), 42 %
