@@ -143,7 +143,7 @@ notch_loss: $(NOTCH_LOSS_BIN)
 # front-end settings, such as --thresh 768.
 JAMMER_BUDGET_BIN := $(SIM_DIR)/jammer_budget
 
-$(JAMMER_BUDGET_BIN): dv/scripts/jammer_budget.cpp dv/scripts/jammer_scenario.h $(MODEL_LIB)
+$(JAMMER_BUDGET_BIN): dv/scripts/jammer_budget.cpp dv/scripts/jammer_scenario.h dv/scripts/moment_cn0.h $(MODEL_LIB)
 	@mkdir -p $(SIM_DIR)
 	g++ -O2 -std=c++17 -Idv/model -o $@ dv/scripts/jammer_budget.cpp $(MODEL_LIB)
 
@@ -155,7 +155,7 @@ jammer_budget: $(JAMMER_BUDGET_BIN)
 # interference, then in the band-1 jammer scenario, outside CI. LOSS_ARGS passes other settings, such as --ms 1000.
 LOOP_LOSS_BIN := $(SIM_DIR)/loop_loss
 
-$(LOOP_LOSS_BIN): dv/scripts/loop_loss.cpp dv/scripts/jammer_scenario.h $(MODEL_LIB)
+$(LOOP_LOSS_BIN): dv/scripts/loop_loss.cpp dv/scripts/jammer_scenario.h dv/scripts/moment_cn0.h $(MODEL_LIB)
 	@mkdir -p $(SIM_DIR)
 	g++ -O2 -std=c++17 -Idv/model -o $@ dv/scripts/loop_loss.cpp $(MODEL_LIB)
 

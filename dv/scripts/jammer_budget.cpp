@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "jammer_scenario.h"
+#include "moment_cn0.h"
 #include "olt_model.h"
 
 using namespace olt_model;
@@ -82,25 +83,6 @@ struct IdealNotch {
     return y;
   }
 };
-
-// C/N0 in dB-Hz of a series of prompts of about 1 ms, from moments over consecutive windows of eight. The noise is
-// taken from the spread within each window, so a slow carrier phase wander in tracking does not count as noise.
-double moment_cn0(const std::vector<Complex>& prompts) {
-  const int m = 8;
-  double signal = 0.0;
-  double noise = 0.0;
-  size_t windows = prompts.size() / m;
-  for (size_t w = 0; w < windows; w++) {
-    Complex mean = 0.0;
-    for (int k = 0; k < m; k++) mean += prompts[w * m + k];
-    mean /= double(m);
-    for (int k = 0; k < m; k++) noise += std::norm(prompts[w * m + k] - mean);
-    signal += std::norm(mean);
-  }
-  noise /= double(windows * (m - 1));
-  signal = signal / double(windows) - noise / m;
-  return 10.0 * std::log10(signal / noise / 1e-3);
-}
 
 double mean_of(const std::vector<double>& v) {
   double s = 0.0;

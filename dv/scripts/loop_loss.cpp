@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "jammer_scenario.h"
+#include "moment_cn0.h"
 #include "olt_model.h"
 
 using namespace olt_model;
@@ -71,24 +72,6 @@ struct DumpEntry {
   double cn0 = -1.0;        // loop engine's estimate when a window completed
   double code_disc = 0.0;   // (E - L) / (E + L)
 };
-
-// C/N0 in dB-Hz from windows of eight prompts, with the noise from the spread within each window
-double moment_cn0(const std::vector<Complex>& prompts, double ms) {
-  const int m = 8;
-  double signal = 0.0;
-  double noise = 0.0;
-  size_t windows = prompts.size() / m;
-  for (size_t w = 0; w < windows; w++) {
-    Complex mean = 0.0;
-    for (int k = 0; k < m; k++) mean += prompts[w * m + k];
-    mean /= double(m);
-    for (int k = 0; k < m; k++) noise += std::norm(prompts[w * m + k] - mean);
-    signal += std::norm(mean);
-  }
-  noise /= double(windows * (m - 1));
-  signal = signal / double(windows) - noise / m;
-  return 10.0 * std::log10(signal / noise / (ms * 1e-3));
-}
 
 // Gains of a loop in Hz (or chip/s) per cycle (or chip) of discriminator input
 struct LoopGains {
@@ -199,9 +182,9 @@ Figures summarize(const std::vector<DumpEntry>& entries) {
   f.freq_rms = std::sqrt(std::max(0.0, freq_sq / count - freq_mean * freq_mean));
   f.code_disc = disc / count;
   f.loss_table = -20.0 * std::log10(std::abs(signal) / amplitude);
-  f.cn0_dumps = moment_cn0(prompts, 1.0);
-  f.cn0_derotated = moment_cn0(derotated, 1.0);
-  f.cn0_truth = moment_cn0(truth, 1.0);
+  f.cn0_dumps = moment_cn0(prompts);
+  f.cn0_derotated = moment_cn0(derotated);
+  f.cn0_truth = moment_cn0(truth);
   f.cn0_engine = engine_count ? engine_sum / engine_count : NAN;
   f.window_spread = window_spread(noise_free);
   for (int j = 0; j < kShifts; j++) f.shifted[j] = 20.0 * std::log10(std::abs(shifted[j]) / std::abs(shifted[2]));
