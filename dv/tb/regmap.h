@@ -28,6 +28,16 @@ constexpr uint32_t kEpochStartHi = 0x114;
 constexpr uint32_t kEpochPeriod = 0x118;
 constexpr uint32_t kEpochCtrl = 0x11C;
 
+// PPS and time mark
+constexpr uint32_t kPpsStartLo = 0x120;
+constexpr uint32_t kPpsStartHi = 0x124;
+constexpr uint32_t kPpsPeriod = 0x128;
+constexpr uint32_t kPpsWidth = 0x12C;
+constexpr uint32_t kPpsCtrl = 0x130;
+constexpr uint32_t kTmStatus = 0x134;
+constexpr uint32_t kTmCountLo = 0x138;
+constexpr uint32_t kTmCountHi = 0x13C;
+
 // Rings, dump at 0x200 and measurement at 0x240
 constexpr uint32_t kDumpRing = 0x200;
 constexpr uint32_t kMeasRing = 0x240;
@@ -72,6 +82,7 @@ constexpr uint32_t kIrqMeasRing = 1u << 3;
 constexpr uint32_t kIrqDumpError = 1u << 4;
 constexpr uint32_t kIrqMeasError = 1u << 5;
 constexpr uint32_t kIrqEpochDrop = 1u << 6;
+constexpr uint32_t kIrqTimeMark = 1u << 11;
 constexpr uint32_t kIrqDumpDrop = 1u << 12;
 constexpr uint32_t kIrqRefused = 1u << 13;
 constexpr uint32_t kIrqAll = 0x3FFF;
@@ -84,6 +95,10 @@ static_assert(kCountLo == OLT_COUNT_LO && kCountHi == OLT_COUNT_HI && kSlipCount
 static_assert(kEpochStartLo == OLT_EPOCH_START_LO && kEpochStartHi == OLT_EPOCH_START_HI &&
                   kEpochPeriod == OLT_EPOCH_PERIOD && kEpochCtrl == OLT_EPOCH_CTRL,
               "epoch registers");
+static_assert(kPpsStartLo == OLT_PPS_START_LO && kPpsStartHi == OLT_PPS_START_HI && kPpsPeriod == OLT_PPS_PERIOD &&
+                  kPpsWidth == OLT_PPS_WIDTH && kPpsCtrl == OLT_PPS_CTRL && kTmStatus == OLT_TM_STATUS &&
+                  kTmCountLo == OLT_TM_COUNT_LO && kTmCountHi == OLT_TM_COUNT_HI && kIrqTimeMark == OLT_IRQ_TIME_MARK,
+              "PPS and time-mark registers");
 static_assert(kDumpRing == OLT_DUMP_RING && kMeasRing == OLT_MEAS_RING && kRingBaseLo == OLT_RING_BASE_LO &&
                   kRingBaseHi == OLT_RING_BASE_HI && kRingSize == OLT_RING_SIZE && kRingWrIdx == OLT_RING_WR_IDX &&
                   kRingRdIdx == OLT_RING_RD_IDX && kRingCtrl == OLT_RING_CTRL &&

@@ -14,7 +14,6 @@ using olt_model::SatelliteConfig;
 namespace {
 
 constexpr uint64_t kFramesPerMs = 40000;
-constexpr uint32_t kPpsPeriod = 0x128;
 
 // Start channels 0 to count-1 on C/A satellites, with staggered code phases
 void start_traffic(Harness& harness, int count, uint64_t seed) {

@@ -9,16 +9,6 @@ using namespace regmap;
 
 namespace {
 
-constexpr uint32_t kPpsStartLo = 0x120;
-constexpr uint32_t kPpsStartHi = 0x124;
-constexpr uint32_t kPpsPeriod = 0x128;
-constexpr uint32_t kPpsWidth = 0x12C;
-constexpr uint32_t kPpsCtrl = 0x130;
-constexpr uint32_t kTmStatus = 0x134;
-constexpr uint32_t kTmCountLo = 0x138;
-constexpr uint32_t kTmCountHi = 0x13C;
-constexpr uint32_t kIrqTimeMark = 1u << 11;
-
 // Drives time_mark_i and compares pps_o with the model in every cycle
 class TimeProbe : public Agent {
  public:
