@@ -51,6 +51,18 @@ constexpr uint32_t kRingIrqTimeout = 0x18;
 constexpr uint32_t kRingStatus = 0x1C;
 constexpr uint32_t kRingDropCount = 0x20;
 
+// Acquisition
+constexpr uint32_t kAcqCmd = 0x500;
+constexpr uint32_t kAcqCfg = 0x504;
+constexpr uint32_t kPrewipeRate = 0x51C;
+constexpr uint32_t kResampleRate = 0x520;
+constexpr uint32_t kAcqStatus = 0x570;
+constexpr uint32_t kNoiseFloor = 0x574;
+constexpr uint32_t kCaptureCountLo = 0x578;
+constexpr uint32_t kCaptureCountHi = 0x57C;
+constexpr uint32_t kCaptureFrac = 0x580;
+constexpr uint32_t kPeakBase = 0x590;
+
 // Channel control
 constexpr uint32_t kChActive = 0x600;
 constexpr uint32_t kChPool = 0x610;
@@ -82,10 +94,20 @@ constexpr uint32_t kIrqMeasRing = 1u << 3;
 constexpr uint32_t kIrqDumpError = 1u << 4;
 constexpr uint32_t kIrqMeasError = 1u << 5;
 constexpr uint32_t kIrqEpochDrop = 1u << 6;
+constexpr uint32_t kIrqAcqDone = 1u << 7;
+constexpr uint32_t kIrqHandoffFail = 1u << 8;
 constexpr uint32_t kIrqTimeMark = 1u << 11;
 constexpr uint32_t kIrqDumpDrop = 1u << 12;
 constexpr uint32_t kIrqRefused = 1u << 13;
 constexpr uint32_t kIrqAll = 0x3FFF;
+
+// Acquisition status
+constexpr uint32_t kStatusBusy = 1u << 0;
+constexpr uint32_t kStatusError = 1u << 2;
+constexpr uint32_t kStatusRefused = 1u << 3;
+constexpr uint32_t kStatusHoDone = 1u << 5;
+constexpr uint32_t kStatusHoOk = 1u << 6;
+constexpr uint32_t kStatusRestart = 1u << 15;
 
 // Offsets typed in from the register map must agree with the C header
 static_assert(kId == OLT_ID && kIdValue == OLT_ID_VALUE && kCtrl == OLT_CTRL, "global registers");
@@ -105,6 +127,12 @@ static_assert(kDumpRing == OLT_DUMP_RING && kMeasRing == OLT_MEAS_RING && kRingB
                   kRingIrqTimeout == OLT_RING_IRQ_TIMEOUT && kRingStatus == OLT_RING_STATUS &&
                   kRingDropCount == OLT_RING_DROP_COUNT,
               "ring registers");
+static_assert(kAcqCmd == OLT_ACQ_CMD && kAcqCfg == OLT_ACQ_CFG && kPrewipeRate == OLT_PREWIPE_RATE &&
+                  kResampleRate == OLT_RESAMPLE_RATE && kAcqStatus == OLT_ACQ_STATUS &&
+                  kNoiseFloor == OLT_NOISE_FLOOR && kCaptureCountLo == OLT_CAPTURE_COUNT_LO &&
+                  kCaptureCountHi == OLT_CAPTURE_COUNT_HI && kCaptureFrac == OLT_CAPTURE_FRAC &&
+                  kPeakBase == OLT_PEAK_POS(0),
+              "acquisition registers");
 static_assert(kChActive == OLT_CH_ACTIVE(0) && kChPool == OLT_CH_POOL(0) && kChLate == OLT_CH_LATE(0) &&
                   kLatencyMax == OLT_LATENCY_MAX && kLoopDropCount == OLT_LOOP_DROP_COUNT,
               "channel control registers");
@@ -118,6 +146,11 @@ static_assert(kIrqSlip == OLT_IRQ_SLIP && kIrqLateStart == OLT_IRQ_LATE_START &&
                   kIrqMeasError == OLT_IRQ_MEAS_ERROR && kIrqEpochDrop == OLT_IRQ_EPOCH_DROP &&
                   kIrqDumpDrop == OLT_IRQ_DUMP_DROP && kIrqAll == OLT_IRQ_ALL,
               "interrupt bits");
+static_assert(kIrqAcqDone == OLT_IRQ_ACQ_DONE && kIrqHandoffFail == OLT_IRQ_HANDOFF_FAIL &&
+                  kStatusBusy == OLT_ACQ_STATUS_BUSY && kStatusError == OLT_ACQ_STATUS_ERROR &&
+                  kStatusRefused == OLT_ACQ_STATUS_REFUSED && kStatusHoDone == OLT_ACQ_STATUS_HO_DONE &&
+                  kStatusHoOk == OLT_ACQ_STATUS_HO_OK && kStatusRestart == OLT_ACQ_STATUS_RESTART,
+              "acquisition bits");
 static_assert(kChRefused == OLT_CH_REFUSED(0) && kIrqRefused == OLT_IRQ_REFUSED, "short-integration refusal");
 
 }  // namespace regmap

@@ -14,23 +14,10 @@
 #include "regmap.h"
 
 using namespace olt_model;
+using namespace regmap;
 
 namespace {
 
-constexpr uint32_t kAcqCmd = 0x500;
-constexpr uint32_t kAcqCfg = 0x504;
-constexpr uint32_t kPrewipeRate = 0x51C;
-constexpr uint32_t kResampleRate = 0x520;
-constexpr uint32_t kAcqStatus = 0x570;
-constexpr uint32_t kNoiseFloor = 0x574;
-constexpr uint32_t kCaptureCountLo = 0x578;
-constexpr uint32_t kCaptureCountHi = 0x57C;
-constexpr uint32_t kCaptureFrac = 0x580;
-constexpr uint32_t kPeakBase = 0x590;
-constexpr uint32_t kStatusHoOk = 1u << 6;
-constexpr uint32_t kStatusRestart = 1u << 15;
-constexpr uint32_t kIrqAcqDone = 1u << 7;
-constexpr uint32_t kIrqHandoffFail = 1u << 8;
 constexpr double kTwo32 = 4294967296.0;
 constexpr uint64_t kFramesPerMs = 40000;
 
@@ -374,9 +361,9 @@ void AcqBench::check(AcqOutcome& outcome) {
   }
 
   // Interrupt, then the hand-off
-  uint32_t irq = apb.read(regmap::kIrqStatus);
+  uint32_t irq = apb.read(kIrqStatus);
   expect_true(harness_, irq & kIrqAcqDone, "IRQ_STATUS.ACQ_DONE not set at the end of the search");
-  apb.write(regmap::kIrqStatus, kIrqAcqDone);
+  apb.write(kIrqStatus, kIrqAcqDone);
   bool handoff_expected = handoff_runs(config.handoff, model.detect, outcome.restart);
   expect_eq(harness_, (outcome.status >> 5) & 1, handoff_expected, "STATUS.HO_DONE");
   if (outcome.restart) {
@@ -520,12 +507,12 @@ void AcqBench::check_handoff(AcqOutcome& outcome) {
     harness_.log.error("HO_CHANNEL %d", c);
     return;
   }
-  expect_eq(harness_, (apb.read(regmap::kChPool + 4 * (c / 32)) >> (c % 32)) & 1, 0, "CH_POOL bit after hand-off");
+  expect_eq(harness_, (apb.read(kChPool + 4 * (c / 32)) >> (c % 32)) & 1, 0, "CH_POOL bit after hand-off");
 
   // Read the channel's descriptor back
   std::array<uint32_t, 32> got{};
   for (uint32_t offset = 0x04; offset <= 0x64; offset += 4) {
-    if (offset != 0x3C) got[offset / 4] = apb.read(regmap::desc(c, offset));
+    if (offset != 0x3C) got[offset / 4] = apb.read(desc(c, offset));
   }
   uint64_t start = uint64_t(got[0x34 / 4]) | uint64_t(got[0x38 / 4]) << 32;
   uint64_t compute = start - kHandoffLead;
@@ -621,7 +608,7 @@ void scenario_acq_cold(Harness& harness, const RunOptions& options) {
   for (int word = 0; word < 3; word++) {
     uint32_t bits = 0;
     for (int c = 32 * word; c < std::min(count, 32 * word + 32); c++) bits |= 1u << (c % 32);
-    harness.apb.write(regmap::kChPool + 4 * word, bits);
+    harness.apb.write(kChPool + 4 * word, bits);
   }
 
   struct Row {

@@ -15,15 +15,6 @@ namespace {
 constexpr uint64_t kFramesPerMs = 40000;
 constexpr int kShortLength = 511;
 constexpr double kShortRate = 10.23e6;
-constexpr uint32_t kAcqStatus = 0x570;
-constexpr uint32_t kStatusBusy = 1u << 0;
-constexpr uint32_t kStatusError = 1u << 2;
-constexpr uint32_t kStatusRefused = 1u << 3;
-constexpr uint32_t kStatusHoDone = 1u << 5;
-constexpr uint32_t kStatusHoOk = 1u << 6;
-constexpr uint32_t kStatusRestart = 1u << 15;
-constexpr uint32_t kIrqAcqDone = 1u << 7;
-constexpr uint32_t kIrqHandoffFail = 1u << 8;
 
 // A 511-chip memory code at 10.23 Mcps on band 0, so that one capture takes 1 ms
 int add_short_code(Harness& harness, uint64_t seed, double doppler, double cn0, double phase, int length = kShortLength,
