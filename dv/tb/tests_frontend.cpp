@@ -257,7 +257,6 @@ constexpr int kCn0Windows = 4;
 
 double phase_hz(uint32_t phase) { return double(int32_t(phase << 8) >> 8) * 40e6 / 16777216.0; }
 
-uint32_t phase_word(double hz) { return uint32_t(std::lround(hz * 16777216.0 / 40e6)) & 0xFFFFFF; }
 // Run to each of the sixteen readings of both sections of the given bands and write them for the SciPy check
 void read_two_tones(Harness& harness, const std::vector<int>& bands, uint64_t enabled,
                     const std::array<std::array<double, 2>, 2>& tones, FILE* reads) {
