@@ -59,9 +59,10 @@ Missed targets and sizes
        netlists keep the merge probe register of ``olt_ctx_shared`` for the
        harness, which the netlist of ``make synth`` does not have.
    * - CI time
-     - CI is aimed at half an hour. The last CI run of the present sources
-       passed ``.ci/run`` in 30 min 49 s (1,849 s) on the CI machine, 49 s
-       over. Earlier runs on two loaded cores and their stage times are in
+     - CI is aimed at half an hour. The last CI run passed ``.ci/run`` in
+       30 min 49 s (1,849 s) on the CI machine, 49 s over, before
+       ``axi_ready_after_valid`` (two runs of 0.3 s) joined the suite.
+       Earlier runs on two loaded cores and their stage times are in
        ``doc/verification.rst`` (CI time). Most of the time is simulation
        of the design, and the longest runs, such as ``top_e1_track`` and
        ``top_jammer_cn0``, need their full C/N0 windows. The concurrent
@@ -166,12 +167,15 @@ Tests not run, failing or weak
        first few milliseconds of the one-CW case the spare section sits
        near -0.3 MHz, inside the signal's main lobe.
    * - Valid before ready at the top level
-     - Only the DMA unit test ``ready_after_valid`` runs a memory that
-       raises ``awready`` and ``wready`` only beside their valid, and it
-       catches mutant row 3, which waits for ``wready``, on records missing
-       from the rings. The AXI memory of the top-level harness draws its
-       readies whatever the valid, so no top-level test checks that the
-       block never waits for a ready.
+     - The DMA unit test ``ready_after_valid`` and the top-level test
+       ``axi_ready_after_valid`` run a memory that raises ``awready`` and
+       ``wready`` only beside their valid. The top-level test runs
+       ``top_gate_path`` (three channels, about 40 bursts, one measurement
+       record) with every record compared with the model, and it fails on
+       missing records when mutant row 3, which waits for ``wready``, is
+       applied to a copy. It is the only top-level test in that mode. The
+       others, including the error, reset and 96-channel tests, draw the
+       readies whatever the valid.
    * - Time base carry
      - No test runs 2\ :sup:`32` frames. The carries of the sample count, the
        ``COUNT_LO`` and ``COUNT_HI`` pair, the count in the frame to the

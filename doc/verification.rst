@@ -33,7 +33,13 @@ seen at the ports.
        chosen address ranges or burst numbers. It checks the 4 KB rule, 1 to
        16 beats, ID 0, INCR, 8-byte beats, full strobes, ``WLAST``, data
        never ahead of its address, at most 8 bursts outstanding, stable
-       payloads while stalled and idle read channels.
+       payloads while stalled and idle read channels. In its
+       ready-after-valid mode it raises ``AWREADY`` and ``WREADY`` only in
+       a cycle whose valid is high, each at its set chance, and the design
+       is evaluated again with the raised ready. A valid that changes when
+       its ready rises is an error. The draws are the same in both modes,
+       so a test that leaves the mode off runs the same cycles as before
+       the mode existed.
    * - Sample source
      - Drives both bands with a strobe every 12 cycles. Frame 0 is the
        first strobe after ``CTRL.ENABLE``, and from then on sample ``n`` of
@@ -150,8 +156,16 @@ by the assertions ``engine_quiet_a`` and ``resp_after_data_a``.
 also runs ``ready_after_valid``, passed 9 of 9. The test runs 8,616
 cycles in 0.02 s of CPU time. ``make test-dma`` took 0.83 to 0.98 s of CPU
 time before and 0.79 to 0.81 s after, three runs each on a loaded machine,
-so the change is within the spread. The top-level AXI memory still draws
-its readies freely (``doc/known_issues.rst``).
+so the change is within the spread. At the top level,
+``axi_ready_after_valid`` runs the AXI memory of the harness in the same
+mode (see the test plan).
+
+The harness builds before and after the mode was added gave the same log,
+apart from the run time, and the same cycle count for ``top_gate_path``
+seeds 1 and 3 (22,216 and 21,086 cycles), ``top_track`` seed 3
+(1,456,354), ``axi_backpressure`` seeds 1 and 2 (1,011,582 each),
+``axi_error_dump`` seed 1 (1,967,008), ``axi_error_meas`` seed 1
+(1,005,576) and ``reset_soft_ring`` seed 1 (562,191).
 
 Running
 -------
@@ -620,20 +634,24 @@ but the CI time is also quoted in the README.
      - ``make loop_pll_target``: 4.4097 against 4.4100 degrees
    * - Wall time of CI
      - Aimed at half an hour
-     - ``.ci/run`` on the CI machine: passed on the present sources in
-       30 min 49 s (1,849 s)
+     - ``.ci/run`` on the CI machine: passed in 30 min 49 s (1,849 s), on
+       the sources before ``axi_ready_after_valid`` joined the suite
 
 CI time
 -------
 
 CI runs every stage on two jobs whatever the machine, so its wall time is
-about the same on two cores as on more. The last CI run of the present
-sources passed ``.ci/run`` in 30 min 49 s (1,849 s) on the CI machine,
-49 s over the half hour that CI aims at. Its stage times are not given here.
+about the same on two cores as on more. The last CI run passed ``.ci/run``
+in 30 min 49 s (1,849 s) on the CI machine, 49 s over the half hour that CI
+aims at. Its stage times are not given here. ``axi_ready_after_valid``
+joined the suite after that run. Its two runs took 0.3 s each under
+``make test T=axi_ready_after_valid`` (1.1 s and 0.5 s for the whole
+``make`` call), and the self-test cases added beside it run in
+``tb_selftest``.
 
 Before it, ``taskset -c 0,1 .ci/run`` in a clean clone on the present RTL
-and CI suite (113 runs, 104 of them top-level), beside layouts and builds
-on the other six cores, took 49 min 9 s. Lint, elab, all 113 test runs,
+and the CI suite of then (113 runs, 104 of them top-level), beside layouts
+and builds on the other six cores, took 49 min 9 s. Lint, elab, all 113 test runs,
 coverage (see Coverage) and the 106 properties that ``make formal`` then
 held passed, and its mutant stage failed on three rows whose lines had
 moved. With the rows moved, ``make mutants`` passed alone (25 killed, 4
@@ -1205,7 +1223,9 @@ these runs is compared with the model, so a pass includes that comparison.
      - Status
    * - ``tb_selftest``
      - APB driver, AXI memory checks (each rule fires on a faulty manager),
-       error injection and watchdog, without the design
+       error injection, the ready-after-valid mode (legal bursts complete,
+       no ready rises without its valid, a manager that waits for
+       ``WREADY`` stalls) and watchdog, without the design
      - CI
      - Pass, seeds 1 and 2
    * - ``regs_reset``
@@ -1563,6 +1583,18 @@ these runs is compared with the model, so a pass includes that comparison.
      - DECERR on the measurement record halts the measurement ring only
      - CI
      - Pass, seed 1
+   * - ``axi_ready_after_valid``
+     - ``top_gate_path`` against the AXI memory in its ready-after-valid
+       mode, with 50 % ``AWREADY`` and 70 % ``WREADY``: every dump and
+       measurement record against the model, the measurement record within
+       4,800 cycles of the epoch, and some transfers on each channel left
+       waiting for their ready
+     - CI
+     - Pass, seeds 1 and 2 (22,216 and 21,988 cycles, 0.3 s each, 40 and 41
+       bursts with up to 8 outstanding, measurement record 937 and 938
+       cycles after the epoch). A copy with mutant row 3 applied fails at
+       seeds 1 and 3 on every dump and measurement record missing, while
+       ``top_gate_path`` seed 3 and ``axi_backpressure`` seed 1 pass on it.
    * - ``reset_soft_track``
      - Tracking soft reset in mid-traffic, descriptor access right after
        it, descriptors kept, restart of two channels, which track until
@@ -1844,13 +1876,14 @@ outstanding at the reset.
 
 The figures below come from two runs, each reported by
 ``dv/coverage/run_coverage.py`` with no line or branch excluded. The first
-is the 49-minute ``.ci/run`` on the present RTL and CI suite (113 runs, of
-which 104 are top-level runs that write coverage data, see CI time). The
-second is an earlier ``make test coverage COVERAGE=1 TEST_JOBS=2
-SIM_THREADS=1`` over the CI suite before ``top_gate_path`` joined it (111
-runs, 102 of them top-level), whose figures are the same without the data
-of ``acq_restart_dwell``. The last CI run of the present sources passed
-the same targets.
+is the 49-minute ``.ci/run`` on the present RTL and the CI suite before
+``axi_ready_after_valid`` joined it (113 runs, of which 104 are top-level
+runs that write coverage data, see CI time). The second is an earlier
+``make test coverage COVERAGE=1 TEST_JOBS=2 SIM_THREADS=1`` over the CI
+suite before ``top_gate_path`` joined it (111 runs, 102 of them top-level),
+whose figures are the same without the data of ``acq_restart_dwell``. The
+last CI run, also before ``axi_ready_after_valid``, passed the same
+targets.
 
 .. list-table::
    :header-rows: 1
@@ -1877,9 +1910,10 @@ Status
 ------
 
 No test in ``dv/tests/suite.txt`` carries the known-issue flag, so every
-run of the suite must pass for CI to pass. The last CI run of the present
-sources passed, and so did all 113 runs in the 49-minute ``.ci/run`` on the
-present RTL (see CI time). The figures in a row of the test plan come from
+run of the suite must pass for CI to pass. The last CI run passed, and so
+did all 113 runs in the 49-minute ``.ci/run`` on the present RTL (see CI
+time). Both came before ``axi_ready_after_valid`` joined the suite, whose
+two runs have passed only on their own (see its row). The figures in a row of the test plan come from
 the run that the row names. The tests of ``make test_long`` passed in one
 ``make test_long TEST_JOBS=4`` run on the present RTL, the three jammer
 runs with the Python environment of ``.ci/run`` on the path

@@ -42,11 +42,24 @@ void AxiMemory::drive(Pins& pins, uint64_t cycle) {
   b_valid_ = !awaiting_response_.empty() &&
              cycle >= awaiting_response_.front().last_w_cycle + uint64_t(latency);
 
-  pins.awready = aw_ready_;
-  pins.wready = w_ready_;
+  pins.awready = aw_ready_ && !ready_after_valid;
+  pins.wready = w_ready_ && !ready_after_valid;
   pins.bvalid = b_valid_;
   pins.bid = 0;
   pins.bresp = b_valid_ ? awaiting_response_.front().resp : 0;
+}
+
+// Keep each drawn ready only beside its valid. The draws are those of drive, so the mode changes no other
+// random sequence of the test.
+bool AxiMemory::respond(Pins& pins, uint64_t cycle) {
+  if (!ready_after_valid) return false;
+  aw_valid_answered_ = pins.awvalid;
+  w_valid_answered_ = pins.wvalid;
+  aw_ready_ = aw_ready_ && pins.awvalid;
+  w_ready_ = w_ready_ && pins.wvalid;
+  pins.awready = aw_ready_;
+  pins.wready = w_ready_;
+  return aw_ready_ || w_ready_;
 }
 
 void AxiMemory::sample(const Pins& pins, uint64_t cycle) {
@@ -57,6 +70,10 @@ void AxiMemory::sample(const Pins& pins, uint64_t cycle) {
     reset();
     return;
   }
+
+  // Check that no valid followed its ready within the cycle
+  if (ready_after_valid && pins.awvalid != aw_valid_answered_) log.error("axi: awvalid changed as awready rose");
+  if (ready_after_valid && pins.wvalid != w_valid_answered_) log.error("axi: wvalid changed as wready rose");
 
   // Check that a stalled transfer holds its payload
   if (aw_stalled_) {
@@ -133,5 +150,7 @@ void AxiMemory::sample(const Pins& pins, uint64_t cycle) {
 
   aw_stalled_ = pins.awvalid && !aw_ready_;
   w_stalled_ = pins.wvalid && !w_ready_;
+  aw_stall_cycles_ += aw_stalled_;
+  w_stall_cycles_ += w_stalled_;
   last_ = pins;
 }

@@ -36,6 +36,8 @@ class AxiMemory : public Agent {
   int latency = 200;
   int aw_ready_percent = 100;
   int w_ready_percent = 100;
+  // Raise awready and wready, each at its percent chance, only in a cycle whose valid is high
+  bool ready_after_valid = false;
   std::vector<AxiErrorRule> errors;
 
   // Host view of memory, 8-byte words
@@ -50,11 +52,14 @@ class AxiMemory : public Agent {
   int max_outstanding_seen() const { return max_outstanding_; }
   uint64_t bursts() const { return next_index_; }
   uint64_t beats() const { return beats_; }
+  uint64_t aw_stall_cycles() const { return aw_stall_cycles_; }
+  uint64_t w_stall_cycles() const { return w_stall_cycles_; }
 
   // Drop everything in flight, as a reset of the interconnect does
   void reset();
 
   void drive(Pins& pins, uint64_t cycle) override;
+  bool respond(Pins& pins, uint64_t cycle) override;
   void sample(const Pins& pins, uint64_t cycle) override;
 
  private:
@@ -70,6 +75,10 @@ class AxiMemory : public Agent {
   int max_outstanding_ = 0;
   uint64_t next_index_ = 0;
   uint64_t beats_ = 0;
+  uint64_t aw_stall_cycles_ = 0;
+  uint64_t w_stall_cycles_ = 0;
+  bool aw_valid_answered_ = false;
+  bool w_valid_answered_ = false;
 
   // Previous cycle, for the stability checks
   bool aw_stalled_ = false;

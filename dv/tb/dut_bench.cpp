@@ -31,6 +31,19 @@ void DutBench::eval_pre(Pins& pins) {
   }
 
   // Lower the clock together with the new inputs
+  apply_inputs(pins);
+  top.eval();
+  read_outputs(pins);
+}
+
+void DutBench::settle(Pins& pins) {
+  apply_inputs(pins);
+  top_->eval();
+  read_outputs(pins);
+}
+
+void DutBench::apply_inputs(const Pins& pins) {
+  Vtb_top& top = *top_;
   top.clk_i = 0;
   top.rst_ni = pins.rst_n;
   top.band0_valid_i = pins.band_valid[0];
@@ -52,8 +65,6 @@ void DutBench::eval_pre(Pins& pins) {
   top.m_axi_bresp_i = pins.bresp;
   top.m_axi_bvalid_i = pins.bvalid;
   top.time_mark_i = pins.time_mark;
-  top.eval();
-  read_outputs(pins);
 }
 
 // Nothing in the design acts on the falling edge, so the clock falls in the next eval_pre instead of in an

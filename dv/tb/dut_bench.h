@@ -13,6 +13,7 @@ class DutBench : public Bench {
   ~DutBench() override;
 
   void eval_pre(Pins& pins) override;
+  void settle(Pins& pins) override;
   void edge(Pins& pins) override;
   bool design_failed(std::string& message) override;
 
@@ -21,5 +22,6 @@ class DutBench : public Bench {
   std::unique_ptr<Vtb_top> top_;
   uint64_t released_ = 0;
   bool checking_ = false;
+  void apply_inputs(const Pins& pins);
   void read_outputs(Pins& pins);
 };

@@ -32,6 +32,12 @@ void Log::info(const char* format, ...) {
 void Env::tick() {
   for (Agent* agent : agents_) agent->drive(pins, cycle_);
   bench_.eval_pre(pins);
+
+  // Settle again when an agent answers an output in its own cycle
+  bool answered = false;
+  for (Agent* agent : agents_) answered |= agent->respond(pins, cycle_);
+  if (answered) bench_.settle(pins);
+
   for (Agent* agent : agents_) agent->sample(pins, cycle_);
   bench_.edge(pins);
   cycle_++;

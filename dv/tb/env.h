@@ -32,6 +32,10 @@ class Bench {
   // Apply the inputs with the clock low and settle the outputs
   virtual void eval_pre(Pins& pins) = 0;
 
+  // Apply inputs that an agent changed after eval_pre and settle the outputs again, the clock still low.
+  // A bench whose eval_pre counts cycles must override this.
+  virtual void settle(Pins& pins) { eval_pre(pins); }
+
   // Raise the clock
   virtual void edge(Pins& pins) = 0;
 
@@ -44,6 +48,8 @@ class Agent {
  public:
   virtual ~Agent() = default;
   virtual void drive(Pins& pins, uint64_t cycle) {}
+  // Answer outputs of the same cycle; return true after changing an input
+  virtual bool respond(Pins& pins, uint64_t cycle) { return false; }
   virtual void sample(const Pins& pins, uint64_t cycle) {}
 };
 

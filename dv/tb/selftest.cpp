@@ -31,6 +31,8 @@ class LoopbackBench : public Bench {
   std::deque<MasterBurst> to_send;
   int max_outstanding = 8;
   bool ignore_outstanding_limit = false;
+  // Faulty manager that raises wvalid only after a cycle with wready high
+  bool wvalid_waits_for_wready = false;
 
   void eval_pre(Pins& pins) override {
     pins.pready = false;
@@ -62,7 +64,7 @@ class LoopbackBench : public Bench {
     if (!sent_.empty()) current = &sent_.front();
     else if (!to_send.empty() && to_send.front().data_first) current = &to_send.front();
     if (current) {
-      pins.wvalid = true;
+      pins.wvalid = !wvalid_waits_for_wready || wready_seen_;
       pins.wdata = current->data[beat_];
       pins.wstrb = current->wstrb;
       pins.wlast = beat_ + 1 == current->data.size();
@@ -106,6 +108,7 @@ class LoopbackBench : public Bench {
       outstanding_++;
     }
     if (pins.bvalid && pins.bready) outstanding_--;
+    wready_seen_ = pins.wready;
   }
 
   bool idle() const { return to_send.empty() && sent_.empty() && outstanding_ == 0; }
@@ -116,6 +119,16 @@ class LoopbackBench : public Bench {
   size_t beat_ = 0;
   int outstanding_ = 0;
   bool done_early_ = false;
+  bool wready_seen_ = false;
+};
+
+// Counts readies raised while their valid is low
+class ReadyProbe : public Agent {
+ public:
+  int alone = 0;
+  void sample(const Pins& pins, uint64_t cycle) override {
+    alone += int(pins.awready && !pins.awvalid) + int(pins.wready && !pins.wvalid);
+  }
 };
 
 int failures = 0;
@@ -203,6 +216,36 @@ bool run_fault(const std::vector<MasterBurst>& bursts, bool ignore_limit, int w_
   return log.errors() > 0;
 }
 
+struct ReadyRun {
+  bool idle = false;
+  int alone = 0;
+  int errors = 0;
+};
+
+// Send 50 bursts to a memory whose readies wait for their valid
+ReadyRun run_ready_after_valid(std::mt19937_64& rng, bool waits_for_wready) {
+  LoopbackBench bench;
+  Log log;
+  log.max_printed = 0;
+  Env env(bench, log);
+  env.pins.rst_n = true;
+  AxiMemory memory(env, rng());
+  ReadyProbe probe;
+  env.add(memory);
+  env.add(probe);
+  env.set_limit(1000000);
+  memory.ready_after_valid = true;
+  memory.aw_ready_percent = 50;
+  memory.w_ready_percent = 70;
+  bench.wvalid_waits_for_wready = waits_for_wready;
+  for (int i = 0; i < 50; i++) bench.to_send.push_back(make_burst(rng, 0xC000'0000 + 0x80 * i, 1 + i % 16));
+  ReadyRun run;
+  run.idle = env.run_until([&] { return bench.idle(); }, 20000);
+  run.alone = probe.alone;
+  run.errors = log.errors();
+  return run;
+}
+
 // AXI memory against the manager stand-in
 void test_axi(uint64_t seed) {
   std::printf("selftest: axi memory\n");
@@ -274,6 +317,13 @@ void test_axi(uint64_t seed) {
   std::vector<MasterBurst> many;
   for (int i = 0; i < 12; i++) many.push_back(make_burst(rng, 0xB000'0000 + 0x80 * i, 1));
   expect(run_fault(many, true, 5), "nine outstanding bursts reported");
+
+  // Readies that wait for their valid
+  ReadyRun legal = run_ready_after_valid(rng, false);
+  expect(legal.idle && legal.errors == 0, "legal bursts complete with readies after valid");
+  ReadyRun waiting = run_ready_after_valid(rng, true);
+  expect(legal.alone == 0 && waiting.alone == 0, "no ready raised without its valid");
+  expect(!waiting.idle, "manager waiting for wready stalls");
 }
 
 // Watchdog

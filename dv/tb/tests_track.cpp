@@ -423,6 +423,21 @@ void test_top_gate_path(Harness& harness, const RunOptions& options) {
   }
 }
 
+// The gate path against a memory that raises awready and wready only beside their valid
+void test_axi_ready_after_valid(Harness& harness, const RunOptions& options) {
+  harness.axi.ready_after_valid = true;
+  harness.axi.aw_ready_percent = 50;
+  harness.axi.w_ready_percent = 70;
+  test_top_gate_path(harness, options);
+  std::printf("bursts %llu, beats %llu, most outstanding %d, valid waiting for its ready in %llu AW and %llu W cycles\n",
+              (unsigned long long)harness.axi.bursts(), (unsigned long long)harness.axi.beats(),
+              harness.axi.max_outstanding_seen(), (unsigned long long)harness.axi.aw_stall_cycles(),
+              (unsigned long long)harness.axi.w_stall_cycles());
+  if (harness.axi.aw_stall_cycles() == 0 || harness.axi.w_stall_cycles() == 0) {
+    harness.log.error("no AW or no W transfer waited for its ready");
+  }
+}
+
 void register_refusal_tests(std::vector<TestCase>& tests);
 void register_memcode_tests(std::vector<TestCase>& tests);
 
@@ -436,6 +451,8 @@ void register_track_tests(std::vector<TestCase>& tests) {
                    "epochs at 100 Hz with the latch held by a stalled memory, dropped epoch counted"});
   tests.push_back({"top_gate_path", 200000, test_top_gate_path,
                    "three short-code channels through dumps, loop updates, a commit, rings and one epoch"});
+  tests.push_back({"axi_ready_after_valid", 200000, test_axi_ready_after_valid,
+                   "top_gate_path against a memory whose awready and wready wait for their valid"});
   register_refusal_tests(tests);
   register_memcode_tests(tests);
 }
