@@ -387,7 +387,13 @@ product in carry-save form while it steps through the 48 multiplier bits, so
 a step has no carry chain, and then resolves it with two 16-bit adds. Detection reuses the multiplier for
 ``THRESH x FLOOR``. During a refinement replay a three-stage pipeline keeps
 the strongest cell of the pass, and at the end of each refinement frequency
-it replaces peak 0 when it is stronger.
+it replaces peak 0 when it is stronger. The four streams deliver cells
+``k``, ``Cells/4 + k`` and so on in the same cycle, so the pipeline compares
+the phase as well as the magnitude to keep the lowest ``p`` on a tie.
+
+The array finishes the drains that are in flight when a soft reset comes.
+The peak logic ignores every drain from the reset until the next run start,
+so these drains change neither the lists nor the result registers.
 
 For a BOC search the peak logic saves the first run's result and, after
 the second run, keeps the stronger one.

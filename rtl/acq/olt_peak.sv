@@ -109,6 +109,8 @@ module olt_peak
   drain_t drain_q;
   logic [NumDrains-1:0] cand_valid;
   olt_acq_peak_t [NumDrains-1:0] cand;
+  logic discard_q;
+  logic drain_live;
 
   always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,13 +120,27 @@ module olt_peak
     end
   end
 
+  // Ignore drains from the soft reset to the next run start. The array finishes the drains
+  // that are in flight when the reset comes, and these must not reach the lists or the result.
+  always_ff @(posedge peak_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= 1'b0;
+    end else if (clear_i) begin
+      discard_q <= 1'b1;
+    end else if (cmd_i == PeakRunStart) begin
+      discard_q <= 1'b0;
+    end
+  end
+
+  assign drain_live = drain_q.valid && !clear_i && !discard_q;
+
   for (genvar s = 0; s < NumDrains; s++) begin : g_cand
     assign cand[s].phase = {drain_q.tag.pass, 2'(s), drain_q.index};
     assign cand[s].bin = drain_q.tag.bin;
     assign cand[s].freq = drain_q.tag.freq;
     assign cand[s].mag = drain_q.value[s];
     assign cand[s].valid = 1'b1;
-    assign cand_valid[s] = drain_q.valid && drain_q.tag.final_period &&
+    assign cand_valid[s] = drain_live && drain_q.tag.final_period &&
         ({1'b0, cand[s].phase} < two_l);
   end
 
@@ -231,7 +247,7 @@ module olt_peak
     end
   end
 
-  assign refine_end = drain_q.valid && drain_q.tag.final_period && drain_q.tag.refine &&
+  assign refine_end = drain_live && drain_q.tag.final_period && drain_q.tag.refine &&
       (drain_q.index == DrainIndexWidth'(DrainLength - 1));
 
   always_ff @(posedge peak_clk or negedge rst_ni) begin
@@ -260,7 +276,7 @@ module olt_peak
   always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       last_tag_q <= '0;
-    end else if (drain_q.valid && drain_q.tag.final_period && !drain_q.tag.refine) begin
+    end else if (drain_live && drain_q.tag.final_period && !drain_q.tag.refine) begin
       last_tag_q <= drain_q.tag;
     end
   end
@@ -390,16 +406,18 @@ module olt_peak
       state_q <= PkIdle;
       ack_q <= 1'b0;
       track_q <= '0;
+      refine_first_q <= 1'b0;
       ho_done_o <= 1'b0;
     end else begin
       ack_q <= 1'b0;
       ho_done_o <= 1'b0;
 
-      // Track the refinement replays
-      if (best_q.valid && (!track_q.valid || best_q.mag > track_q.mag)) begin
+      // Track the refinement replays, the lowest phase winning a tie
+      if (best_q.valid && !discard_q && (!track_q.valid || best_q.mag > track_q.mag ||
+          (best_q.mag == track_q.mag && best_q.phase < track_q.phase))) begin
         track_q <= best_q;
       end
-      if (end_delay_q[2]) begin
+      if (end_delay_q[2] && !discard_q) begin
         track_q <= '0;
         refine_first_q <= 1'b0;
         if (track_q.valid && ((multi_i && refine_first_q) || track_q.mag > result_q.peak[0].mag))
