@@ -352,8 +352,10 @@ their own, which are closed between searches.
 Every enable term is taken from the cycle in which the gated register is
 due to change, so the gates add no cycle to the search time or to the
 hand-off. The peak logic keeps registered copies of the configuration
-(``2L``, the cell count and the hand-off rates), so it is woken in the cycle
-after the configuration takes a register write. The resampler, the capture
+(``L``, ``2L``, ``NUM_BINS``, ``EXCL`` and the hand-off rates) and forms the
+cell count from them a cycle later, so it is woken in the cycle after the
+configuration takes a register write and the copies settle within the
+15-cycle tail. The resampler, the capture
 gate and the capture writer stay on the free-running clock, because they
 follow the live frames all the time, and the registers read the peak
 results from their flops while the clock is stopped. Each unit asserts on
@@ -378,8 +380,9 @@ entries in 19 cycles, because each entry is registered after the 16-way
 select and then passes the same two stages. The grid sum adds the four
 magnitudes of a cycle in two registered stages, and is kept as a 32-bit low
 half with its carry added to the 16-bit high half a cycle later. The code
-length and the cell count ``2L x NUM_BINS`` are registered inside the peak
-logic. The reciprocal
+length, ``NUM_BINS`` and ``EXCL`` are registered inside the peak logic, and
+the cell count ``2L x NUM_BINS`` is formed from these copies, so no
+arithmetic follows the configuration port in the same cycle. The reciprocal
 ``floor(2^40 / (2L x NUM_BINS))`` comes from a 41-cycle restoring divider
 and the floor from a shift-add multiplier of 50 cycles, both sequential, so
 no divide operator is used. The multiplier keeps the upper half of the

@@ -60,6 +60,8 @@ module olt_peak
   localparam int unsigned DrainIndexWidth = $clog2(DrainLength);
 
   logic [HalfChipWidth:0] two_l;
+  logic [NumBinsWidth-1:0] num_bins_q;
+  logic [ExclWidth-1:0] excl_q;
   logic [CountProductWidth-1:0] cell_count;
   logic unused_fields;
 
@@ -94,14 +96,26 @@ module olt_peak
       .clk_o(peak_clk)
   );
 
-  // Register the code length and the cell count near their users
+  // Register the configuration near its users
   always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       two_l <= '0;
-      cell_count <= '0;
+      num_bins_q <= '0;
+      excl_q <= '0;
     end else begin
       two_l <= {1'b0, cfg_i.code_len, 1'b0};
-      cell_count <= CountProductWidth'(two_l) * CountProductWidth'(cfg_i.num_bins);
+      num_bins_q <= cfg_i.num_bins;
+      excl_q <= cfg_i.excl;
+    end
+  end
+
+  // Form the cell count from the registered copies, because the multiply does not fit behind
+  // the configuration port
+  always_ff @(posedge peak_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_count <= '0;
+    end else begin
+      cell_count <= CountProductWidth'(two_l) * CountProductWidth'(num_bins_q);
     end
   end
 
@@ -161,7 +175,7 @@ module olt_peak
         .rst_ni (rst_ni),
         .clear_i(lists_clear),
         .two_l_i(two_l),
-        .excl_i (cfg_i.excl),
+        .excl_i (excl_q),
         .valid_i(cand_valid[s] && !drain_q.tag.refine),
         .cand_i (cand[s]),
         .busy_o (lane_busy[s]),
@@ -174,7 +188,7 @@ module olt_peak
       .rst_ni (rst_ni),
       .clear_i(lists_clear),
       .two_l_i(two_l),
-      .excl_i (cfg_i.excl),
+      .excl_i (excl_q),
       .valid_i(merge_valid_q),
       .cand_i (merge_cand_q),
       .busy_o (merge_busy),
@@ -552,7 +566,8 @@ module olt_peak
       peak_due = peak_due || (pair_q[k] != stronger_of(refine_cand[2*k], refine_cand[2*k+1]));
     end
     peak_due = peak_due || (two_l != {1'b0, cfg_i.code_len, 1'b0})
-        || (cell_count != CountProductWidth'(two_l) * CountProductWidth'(cfg_i.num_bins));
+        || (num_bins_q != cfg_i.num_bins) || (excl_q != cfg_i.excl)
+        || (cell_count != CountProductWidth'(two_l) * CountProductWidth'(num_bins_q));
   end
 
   `OLT_ASSERT(peak_quiet_a, !peak_en |-> !peak_due, clk_i, rst_ni)

@@ -86,6 +86,7 @@ module olt_peak_handoff
   logic unused_fields;
 
   // Register the rate configuration and the code length near their users
+  logic [ChipWidth-1:0] code_len_q;
   logic [RateWidth-1:0] code_rate_cfg_q;
   logic [RateWidth-1:0] carr_rate_cfg_q;
   logic signed [RateWidth-1:0] code_step_cfg_q;
@@ -94,12 +95,14 @@ module olt_peak_handoff
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       two_l <= '0;
+      code_len_q <= '0;
       code_rate_cfg_q <= '0;
       carr_rate_cfg_q <= '0;
       code_step_cfg_q <= '0;
       carr_step_cfg_q <= '0;
     end else begin
       two_l <= {1'b0, cfg_i.code_len, 1'b0};
+      code_len_q <= cfg_i.code_len;
       code_rate_cfg_q <= cfg_i.ho_code_rate;
       carr_rate_cfg_q <= cfg_i.ho_carr_rate;
       code_step_cfg_q <= cfg_i.ho_code_step;
@@ -154,14 +157,14 @@ module olt_peak_handoff
       .rst_ni     (rst_ni),
       .start_i    (div_start),
       .dividend_i (chip_high_q),
-      .divisor_i  (cfg_i.code_len),
+      .divisor_i  (code_len_q),
       .done_o     (div_done),
       .quotient_o (div_quotient),
       .remainder_o(div_remainder)
   );
 
   logic [ChipWidth-1:0] step_next;
-  assign step_next = (step_q == cfg_i.code_len - ChipWidth'(1)) ? '0 : step_q + ChipWidth'(1);
+  assign step_next = (step_q == code_len_q - ChipWidth'(1)) ? '0 : step_q + ChipWidth'(1);
 
   // Intermediate values, without reset because the state machine loads each before its use
   logic elapsed_borrow_q;
@@ -312,7 +315,7 @@ module olt_peak_handoff
         // LFSR states 21 chips before the start chip
         HoTarget: begin
           target_q <= (chip_q >= ChipWidth'(CodeLeadChips)) ? chip_q - ChipWidth'(CodeLeadChips) :
-              chip_q + cfg_i.code_len - ChipWidth'(CodeLeadChips);
+              chip_q + code_len_q - ChipWidth'(CodeLeadChips);
           step_q <= '0;
           state1_q <= cfg_i.lfsr[0].init;
           state2_q <= cfg_i.lfsr[1].init;
