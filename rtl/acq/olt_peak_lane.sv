@@ -149,9 +149,12 @@ module olt_peak_lane
 
   assign unused_overflow = ^merged[NumPeaks];
 
-  `OLT_ASSERT(list_sorted_a,
-              !list_q[1].valid || (list_q[0].valid && list_q[0].mag >= list_q[1].mag), clk_i,
-              rst_ni)
+  // Check that valid entries are contiguous and in order of magnitude
+  for (genvar j = 1; j < NumPeaks; j++) begin : g_list_check
+    `OLT_ASSERT(list_sorted_a,
+                !list_q[j].valid || (list_q[j-1].valid && list_q[j-1].mag >= list_q[j].mag),
+                clk_i, rst_ni)
+  end
   `OLT_ASSERT(window_in_range_a,
               !stage_valid_q || (stage_low_q < two_l_i && stage_high_q < two_l_i), clk_i, rst_ni)
 
