@@ -53,7 +53,10 @@ module olt_peak
     PkHandoff
   } pk_state_e;
 
-  localparam int unsigned MergeEnd = 4 * NumPeaks + 2;
+  localparam int unsigned StreamWidth = $clog2(NumDrains);
+  localparam int unsigned EntryWidth = $clog2(NumPeaks);
+  localparam int unsigned MergeIndexWidth = StreamWidth + EntryWidth + 1;
+  localparam int unsigned MergeEnd = NumDrains * NumPeaks + 2;
   localparam int unsigned TailWidth = 4;
   localparam logic [TailWidth-1:0] PeakTail = 4'd15;
   localparam int unsigned DrainLength = Cells / NumDrains;
@@ -285,13 +288,17 @@ module olt_peak
   // Results
   olt_acq_result_t result_q;
   olt_acq_result_t saved_q;
-  tag_t last_tag_q;
+  logic [CountWidth-1:0] last_count_q;
+  logic [FracWidth-1:0] last_frac_q;
 
+  // Keep the capture of the last grid drain
   always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_tag_q <= '0;
+      last_count_q <= '0;
+      last_frac_q <= '0;
     end else if (drain_live && drain_q.tag.final_period && !drain_q.tag.refine) begin
-      last_tag_q <= drain_q.tag;
+      last_count_q <= drain_q.tag.cap_count;
+      last_frac_q <= drain_q.tag.cap_frac;
     end
   end
 
@@ -360,7 +367,7 @@ module olt_peak
   );
 
   // Command sequencing
-  logic [4:0] merge_index_q;
+  logic [MergeIndexWidth-1:0] merge_index_q;
   logic [SumWidth-1:0] sum_total;
   logic [SumWidth+31:0] floor_shifted;
   logic [31:0] floor_value;
@@ -368,8 +375,8 @@ module olt_peak
   logic [NcohWidth+3:0] mag_scaled;
 
   assign sum_total = {sum_hi_q, sum_lo_q};
-  assign merge_cand = lane_list[merge_index_q[3:2]][merge_index_q[1:0]];
-  assign merge_valid = (state_q == PkMerge) && !merge_index_q[4] && !(|lane_busy) &&
+  assign merge_cand = lane_list[merge_index_q[EntryWidth+:StreamWidth]][merge_index_q[EntryWidth-1:0]];
+  assign merge_valid = (state_q == PkMerge) && !merge_index_q[MergeIndexWidth-1] && !(|lane_busy) &&
       !drain_q.valid && merge_cand.valid;
 
   // Register the merge candidate, because the 16-way select and the list compare do not fit
@@ -393,7 +400,7 @@ module olt_peak
   assign mag_scaled = {result_q.peak[0].mag, 4'd0};
 
   assign lists_clear = clear_i || (cmd_i == PeakRunStart);
-  assign div_start = (state_q == PkMerge) && (merge_index_q == 5'(MergeEnd));
+  assign div_start = (state_q == PkMerge) && (merge_index_q == MergeIndexWidth'(MergeEnd));
   assign mul_start = ((state_q == PkRecip) && div_done) || ((state_q == PkIdle) &&
       (cmd_i == PeakRefineEnd));
   assign mul_a = (state_q == PkRecip) ? sum_total : SumWidth'(cfg_i.thresh);
@@ -482,10 +489,10 @@ module olt_peak
 
         // Merge the four stream lists once the last grid candidates are in them
         PkMerge: begin
-          if (merge_index_q == 5'(MergeEnd)) begin
+          if (merge_index_q == MergeIndexWidth'(MergeEnd)) begin
             result_q.peak <= merge_list;
-            result_q.cap_count <= last_tag_q.cap_count;
-            result_q.cap_frac <= last_tag_q.cap_frac;
+            result_q.cap_count <= last_count_q;
+            result_q.cap_frac <= last_frac_q;
             state_q <= PkRecip;
           end else if (!(|lane_busy) && !drain_q.valid) begin
             merge_index_q <= merge_index_q + 1'b1;
@@ -547,7 +554,7 @@ module olt_peak
   assign win_freq_o = result_q.peak[0].freq;
   assign result_o = result_q;
 
-  assign unused_fields = ^{track_q.bin, last_tag_q, div_remainder};
+  assign unused_fields = ^{track_q.bin, div_remainder};
 
 `ifndef SYNTHESIS
   // Anything behind the peak gate that would change in this cycle
@@ -576,7 +583,7 @@ module olt_peak
 `endif
 
   `OLT_ASSERT_NEVER(merge_unsettled_a,
-                    (state_q == PkMerge) && (merge_index_q == 5'(MergeEnd)) && merge_busy, clk_i,
+                    (state_q == PkMerge) && (merge_index_q == MergeIndexWidth'(MergeEnd)) && merge_busy, clk_i,
                     rst_ni)
   `OLT_ASSERT_NEVER(cmd_while_busy_a, (cmd_i != PeakNone) && (state_q != PkIdle), clk_i, rst_ni)
   `OLT_ASSERT_NEVER(recip_too_wide_a, div_done && (recip_quotient[RecipShift:32] != '0), clk_i,

@@ -47,8 +47,6 @@ module olt_peak_handoff
     HoRequest
   } ho_state_e;
 
-  localparam int unsigned CodeLeadChips = CodeLead;
-
   ho_state_e state_q;
   logic [HalfChipWidth:0] two_l;
   logic [HalfChipWidth-1:0] phase_q;
@@ -314,8 +312,8 @@ module olt_peak_handoff
 
         // LFSR states 21 chips before the start chip
         HoTarget: begin
-          target_q <= (chip_q >= ChipWidth'(CodeLeadChips)) ? chip_q - ChipWidth'(CodeLeadChips) :
-              chip_q + code_len_q - ChipWidth'(CodeLeadChips);
+          target_q <= (chip_q >= ChipWidth'(CodeLead)) ? chip_q - ChipWidth'(CodeLead) :
+              chip_q + code_len_q - ChipWidth'(CodeLead);
           step_q <= '0;
           state1_q <= cfg_i.lfsr[0].init;
           state2_q <= cfg_i.lfsr[1].init;
