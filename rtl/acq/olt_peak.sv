@@ -53,13 +53,18 @@ module olt_peak
     PkHandoff
   } pk_state_e;
 
-  localparam int unsigned MergeEnd = 4 * NumPeaks + 2;
+  localparam int unsigned StreamWidth = $clog2(NumDrains);
+  localparam int unsigned EntryWidth = $clog2(NumPeaks);
+  localparam int unsigned MergeIndexWidth = StreamWidth + EntryWidth + 1;
+  localparam int unsigned MergeEnd = NumDrains * NumPeaks + 2;
   localparam int unsigned TailWidth = 4;
   localparam logic [TailWidth-1:0] PeakTail = 4'd15;
   localparam int unsigned DrainLength = Cells / NumDrains;
   localparam int unsigned DrainIndexWidth = $clog2(DrainLength);
 
   logic [HalfChipWidth:0] two_l;
+  logic [NumBinsWidth-1:0] num_bins_q;
+  logic [ExclWidth-1:0] excl_q;
   logic [CountProductWidth-1:0] cell_count;
   logic unused_fields;
 
@@ -94,14 +99,26 @@ module olt_peak
       .clk_o(peak_clk)
   );
 
-  // Register the code length and the cell count near their users
+  // Register the configuration near its users
   always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       two_l <= '0;
-      cell_count <= '0;
+      num_bins_q <= '0;
+      excl_q <= '0;
     end else begin
       two_l <= {1'b0, cfg_i.code_len, 1'b0};
-      cell_count <= CountProductWidth'(two_l) * CountProductWidth'(cfg_i.num_bins);
+      num_bins_q <= cfg_i.num_bins;
+      excl_q <= cfg_i.excl;
+    end
+  end
+
+  // Form the cell count from the registered copies, because the multiply does not fit behind
+  // the configuration port
+  always_ff @(posedge peak_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_count <= '0;
+    end else begin
+      cell_count <= CountProductWidth'(two_l) * CountProductWidth'(num_bins_q);
     end
   end
 
@@ -109,6 +126,8 @@ module olt_peak
   drain_t drain_q;
   logic [NumDrains-1:0] cand_valid;
   olt_acq_peak_t [NumDrains-1:0] cand;
+  logic discard_q;
+  logic drain_live;
 
   always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,13 +137,27 @@ module olt_peak
     end
   end
 
+  // Ignore drains from the soft reset to the next run start. The array finishes the drains
+  // that are in flight when the reset comes, and these must not reach the lists or the result.
+  always_ff @(posedge peak_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= 1'b0;
+    end else if (clear_i) begin
+      discard_q <= 1'b1;
+    end else if (cmd_i == PeakRunStart) begin
+      discard_q <= 1'b0;
+    end
+  end
+
+  assign drain_live = drain_q.valid && !clear_i && !discard_q;
+
   for (genvar s = 0; s < NumDrains; s++) begin : g_cand
     assign cand[s].phase = {drain_q.tag.pass, 2'(s), drain_q.index};
     assign cand[s].bin = drain_q.tag.bin;
     assign cand[s].freq = drain_q.tag.freq;
     assign cand[s].mag = drain_q.value[s];
     assign cand[s].valid = 1'b1;
-    assign cand_valid[s] = drain_q.valid && drain_q.tag.final_period &&
+    assign cand_valid[s] = drain_live && drain_q.tag.final_period &&
         ({1'b0, cand[s].phase} < two_l);
   end
 
@@ -145,7 +178,7 @@ module olt_peak
         .rst_ni (rst_ni),
         .clear_i(lists_clear),
         .two_l_i(two_l),
-        .excl_i (cfg_i.excl),
+        .excl_i (excl_q),
         .valid_i(cand_valid[s] && !drain_q.tag.refine),
         .cand_i (cand[s]),
         .busy_o (lane_busy[s]),
@@ -158,7 +191,7 @@ module olt_peak
       .rst_ni (rst_ni),
       .clear_i(lists_clear),
       .two_l_i(two_l),
-      .excl_i (cfg_i.excl),
+      .excl_i (excl_q),
       .valid_i(merge_valid_q),
       .cand_i (merge_cand_q),
       .busy_o (merge_busy),
@@ -231,7 +264,7 @@ module olt_peak
     end
   end
 
-  assign refine_end = drain_q.valid && drain_q.tag.final_period && drain_q.tag.refine &&
+  assign refine_end = drain_live && drain_q.tag.final_period && drain_q.tag.refine &&
       (drain_q.index == DrainIndexWidth'(DrainLength - 1));
 
   always_ff @(posedge peak_clk or negedge rst_ni) begin
@@ -255,13 +288,17 @@ module olt_peak
   // Results
   olt_acq_result_t result_q;
   olt_acq_result_t saved_q;
-  tag_t last_tag_q;
+  logic [CountWidth-1:0] last_count_q;
+  logic [FracWidth-1:0] last_frac_q;
 
+  // Keep the capture of the last grid drain
   always_ff @(posedge peak_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_tag_q <= '0;
-    end else if (drain_q.valid && drain_q.tag.final_period && !drain_q.tag.refine) begin
-      last_tag_q <= drain_q.tag;
+      last_count_q <= '0;
+      last_frac_q <= '0;
+    end else if (drain_live && drain_q.tag.final_period && !drain_q.tag.refine) begin
+      last_count_q <= drain_q.tag.cap_count;
+      last_frac_q <= drain_q.tag.cap_frac;
     end
   end
 
@@ -330,7 +367,7 @@ module olt_peak
   );
 
   // Command sequencing
-  logic [4:0] merge_index_q;
+  logic [MergeIndexWidth-1:0] merge_index_q;
   logic [SumWidth-1:0] sum_total;
   logic [SumWidth+31:0] floor_shifted;
   logic [31:0] floor_value;
@@ -338,8 +375,8 @@ module olt_peak
   logic [NcohWidth+3:0] mag_scaled;
 
   assign sum_total = {sum_hi_q, sum_lo_q};
-  assign merge_cand = lane_list[merge_index_q[3:2]][merge_index_q[1:0]];
-  assign merge_valid = (state_q == PkMerge) && !merge_index_q[4] && !(|lane_busy) &&
+  assign merge_cand = lane_list[merge_index_q[EntryWidth+:StreamWidth]][merge_index_q[EntryWidth-1:0]];
+  assign merge_valid = (state_q == PkMerge) && !merge_index_q[MergeIndexWidth-1] && !(|lane_busy) &&
       !drain_q.valid && merge_cand.valid;
 
   // Register the merge candidate, because the 16-way select and the list compare do not fit
@@ -363,7 +400,7 @@ module olt_peak
   assign mag_scaled = {result_q.peak[0].mag, 4'd0};
 
   assign lists_clear = clear_i || (cmd_i == PeakRunStart);
-  assign div_start = (state_q == PkMerge) && (merge_index_q == 5'(MergeEnd));
+  assign div_start = (state_q == PkMerge) && (merge_index_q == MergeIndexWidth'(MergeEnd));
   assign mul_start = ((state_q == PkRecip) && div_done) || ((state_q == PkIdle) &&
       (cmd_i == PeakRefineEnd));
   assign mul_a = (state_q == PkRecip) ? sum_total : SumWidth'(cfg_i.thresh);
@@ -390,16 +427,18 @@ module olt_peak
       state_q <= PkIdle;
       ack_q <= 1'b0;
       track_q <= '0;
+      refine_first_q <= 1'b0;
       ho_done_o <= 1'b0;
     end else begin
       ack_q <= 1'b0;
       ho_done_o <= 1'b0;
 
-      // Track the refinement replays
-      if (best_q.valid && (!track_q.valid || best_q.mag > track_q.mag)) begin
+      // Track the refinement replays, the lowest phase winning a tie
+      if (best_q.valid && !discard_q && (!track_q.valid || best_q.mag > track_q.mag ||
+          (best_q.mag == track_q.mag && best_q.phase < track_q.phase))) begin
         track_q <= best_q;
       end
-      if (end_delay_q[2]) begin
+      if (end_delay_q[2] && !discard_q) begin
         track_q <= '0;
         refine_first_q <= 1'b0;
         if (track_q.valid && ((multi_i && refine_first_q) || track_q.mag > result_q.peak[0].mag))
@@ -450,10 +489,10 @@ module olt_peak
 
         // Merge the four stream lists once the last grid candidates are in them
         PkMerge: begin
-          if (merge_index_q == 5'(MergeEnd)) begin
+          if (merge_index_q == MergeIndexWidth'(MergeEnd)) begin
             result_q.peak <= merge_list;
-            result_q.cap_count <= last_tag_q.cap_count;
-            result_q.cap_frac <= last_tag_q.cap_frac;
+            result_q.cap_count <= last_count_q;
+            result_q.cap_frac <= last_frac_q;
             state_q <= PkRecip;
           end else if (!(|lane_busy) && !drain_q.valid) begin
             merge_index_q <= merge_index_q + 1'b1;
@@ -515,7 +554,7 @@ module olt_peak
   assign win_freq_o = result_q.peak[0].freq;
   assign result_o = result_q;
 
-  assign unused_fields = ^{track_q.bin, last_tag_q, div_remainder};
+  assign unused_fields = ^{track_q.bin, div_remainder};
 
 `ifndef SYNTHESIS
   // Anything behind the peak gate that would change in this cycle
@@ -534,7 +573,8 @@ module olt_peak
       peak_due = peak_due || (pair_q[k] != stronger_of(refine_cand[2*k], refine_cand[2*k+1]));
     end
     peak_due = peak_due || (two_l != {1'b0, cfg_i.code_len, 1'b0})
-        || (cell_count != CountProductWidth'(two_l) * CountProductWidth'(cfg_i.num_bins));
+        || (num_bins_q != cfg_i.num_bins) || (excl_q != cfg_i.excl)
+        || (cell_count != CountProductWidth'(two_l) * CountProductWidth'(num_bins_q));
   end
 
   `OLT_ASSERT(peak_quiet_a, !peak_en |-> !peak_due, clk_i, rst_ni)
@@ -543,7 +583,7 @@ module olt_peak
 `endif
 
   `OLT_ASSERT_NEVER(merge_unsettled_a,
-                    (state_q == PkMerge) && (merge_index_q == 5'(MergeEnd)) && merge_busy, clk_i,
+                    (state_q == PkMerge) && (merge_index_q == MergeIndexWidth'(MergeEnd)) && merge_busy, clk_i,
                     rst_ni)
   `OLT_ASSERT_NEVER(cmd_while_busy_a, (cmd_i != PeakNone) && (state_q != PkIdle), clk_i, rst_ni)
   `OLT_ASSERT_NEVER(recip_too_wide_a, div_done && (recip_quotient[RecipShift:32] != '0), clk_i,
