@@ -4,7 +4,9 @@ module olt_top
   import olt_pkg::*;
 #(
     parameter int unsigned Lanes = NumLanes,
-    parameter int unsigned Cells = olt_acq_pkg::NumCells
+    parameter int unsigned Cells = olt_acq_pkg::NumCells,
+    // Preset the count of frame 0 at every enable (verification only, zero in a product build)
+    parameter logic [CountWidth-1:0] CountStart = '0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -174,7 +176,9 @@ module olt_top
   );
 
   // Time base and reset release
-  olt_time u_time (
+  olt_time #(
+      .CountStart(CountStart)
+  ) u_time (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .rst_no       (rst_n),

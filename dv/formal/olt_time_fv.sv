@@ -3,7 +3,9 @@
 module olt_time_fv
   import olt_pkg::*;
   import olt_time_pkg::*;
-(
+#(
+    parameter logic [CountWidth-1:0] CountStart = '0
+) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           enable_i,
@@ -32,7 +34,9 @@ module olt_time_fv
   logic time_mark;
   logic pps;
 
-  olt_time u_dut (
+  olt_time #(
+      .CountStart(CountStart)
+  ) u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .rst_no       (block_rst_n),
@@ -82,8 +86,8 @@ module olt_time_fv
   end
 
   // Place the cycle on the frame grid: frame 0 starts with the first band-0 strobe after the
-  // enable, and every 12 cycles start the next frame. The age counts frames since the start up
-  // to 2, because the frame number wraps after 2^64 frames.
+  // enable, numbered CountStart, and every 12 cycles start the next frame. The age counts frames
+  // since the start up to 2, because the frame number wraps after 2^64 frames.
   logic started;
   logic started_q;
   logic [SlotWidth-1:0] grid_slot;
@@ -96,7 +100,7 @@ module olt_time_fv
   always_comb begin
     started = enable_i && (started_q || band_valid_i[0]);
     grid_slot = '0;
-    grid_frame = '0;
+    grid_frame = CountStart;
     grid_age = '0;
     if (started && started_q) begin
       grid_age = grid_age_q;
@@ -218,9 +222,9 @@ module olt_time_fv
   tb_slot_a :
   assert property (@(posedge clk_i) !block_rst_n || !started || slot == grid_slot);
 
-  // The sample count is zero in the first frame after the enable
-  tb_count_zero_a :
-  assert property (@(posedge clk_i) !block_rst_n || !started || started_q || count == '0);
+  // The sample count is CountStart in the first frame after the enable
+  tb_count_start_a :
+  assert property (@(posedge clk_i) !block_rst_n || !started || started_q || count == CountStart);
 
   // The sample count steps by exactly one into each later frame
   tb_count_step_a :

@@ -3,7 +3,10 @@
 module olt_time
   import olt_pkg::*;
   import olt_time_pkg::*;
-(
+#(
+    // Preset the count of frame 0 at every enable (verification only, zero in a product build)
+    parameter logic [CountWidth-1:0] CountStart = '0
+) (
     input  logic clk_i,
     input  logic rst_ni,
     output logic rst_no,
@@ -79,14 +82,14 @@ module olt_time
     if (!rst_n) begin
       locked_q <= 1'b0;
       slot_q <= '0;
-      count_q <= '0;
-      count_next_q <= CountWidth'(1);
+      count_q <= CountStart;
+      count_next_q <= CountStart + 1'b1;
       count_carry_q <= 1'b0;
     end else if (!running) begin
       locked_q <= 1'b0;
       slot_q <= '0;
-      count_q <= '0;
-      count_next_q <= CountWidth'(1);
+      count_q <= CountStart;
+      count_next_q <= CountStart + 1'b1;
       count_carry_q <= 1'b0;
     end else begin
       locked_q <= 1'b1;
