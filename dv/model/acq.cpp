@@ -115,10 +115,13 @@ uint64_t acq_boc_step_frame(const AcqConfig& config, uint64_t run0_last) {
 
 // Restart of the time base
 
-void AcqRestartWatch::start() { *this = AcqRestartWatch(); }
+void AcqRestartWatch::start(uint64_t first_count) {
+  *this = AcqRestartWatch();
+  first_count_ = first_count;
+}
 
 void AcqRestartWatch::frame(uint64_t count, uint64_t arrival) {
-  if (count == 0 && seen_ && !restart_) {
+  if (count == first_count_ && seen_ && !restart_) {
     restart_ = true;
     restart_arrival_ = arrival;
   }

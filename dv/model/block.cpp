@@ -58,15 +58,15 @@ uint64_t Block::control_frame(int c, uint64_t cycle) const {
 }
 
 uint64_t Block::read_stage_cycle(int c, uint64_t frame) const {
-  return time_.frame0_cycle() + kCyclesPerFrame * frame + kFrameLatency + static_cast<uint64_t>(c % kNumSlots);
+  return time_.read_stage_cycle(frame, c % kNumSlots);
 }
 
 // The frame's raw sample reaches the front end 12 cycles after its band-0
 // strobe, and a write completing in that cycle or earlier applies to it.
 uint64_t Block::front_end_frame(uint64_t cycle) const {
   uint64_t base = time_.frame0_cycle() + kCyclesPerFrame;
-  if (cycle <= base) return 0;
-  return (cycle - base + kCyclesPerFrame - 1) / kCyclesPerFrame;
+  if (cycle <= base) return time_.count_start();
+  return time_.count_start() + (cycle - base + kCyclesPerFrame - 1) / kCyclesPerFrame;
 }
 
 // Channel control

@@ -359,7 +359,10 @@ class SignalGenerator {
   // Next sample of both bands; the first call gives sample 0
   std::array<RawSample, kNumBands> next();
   uint64_t sample_count() const { return count_; }
-  bool pulse_active(int band, uint64_t n) const;
+  // Sample 0 has this sample count, the CountStart parameter of the build, and the truth and pulse
+  // calls below take sample counts
+  void set_count_start(uint64_t count) { count_start_ = count; }
+  bool pulse_active(int band, uint64_t count) const;
 
   // Parts of the last sample before input quantization, in input steps
   struct AnalogParts {
@@ -375,8 +378,8 @@ class SignalGenerator {
     double fraction = 0;   // in [0, 1)
     int64_t periods = 0;   // whole code periods elapsed since chip 0 of period 0
   };
-  CodePhase code_phase(int index, uint64_t n) const;
-  double carrier_phase(int index, uint64_t n) const;    // cycles, not wrapped
+  CodePhase code_phase(int index, uint64_t count) const;
+  double carrier_phase(int index, uint64_t count) const;    // cycles, not wrapped
   double carrier_hz(int index) const;                   // IF plus Doppler
   double chip_rate_hz(int index) const;                 // with code Doppler
   double amplitude(int index) const;
@@ -401,6 +404,7 @@ class SignalGenerator {
   std::mt19937_64 rng_;
   std::normal_distribution<double> normal_{0.0, 1.0};
   uint64_t count_ = 0;
+  uint64_t count_start_ = 0;
   std::array<AnalogParts, kNumBands> analog_{};
 };
 
@@ -832,12 +836,13 @@ uint64_t acq_boc_step_frame(const AcqConfig& config, uint64_t run0_last);
 // Time base restart during a search, from the frames that reach the engine while BUSY is set
 class AcqRestartWatch {
  public:
-  void start();
+  void start(uint64_t first_count = 0);
   void frame(uint64_t count, uint64_t arrival);
   bool restart() const { return restart_; }
-  uint64_t arrival() const { return restart_arrival_; }  // the first frame of count 0 after another
+  uint64_t arrival() const { return restart_arrival_; }  // the first frame of the first count after another
 
  private:
+  uint64_t first_count_ = 0;
   bool seen_ = false;
   bool restart_ = false;
   uint64_t restart_arrival_ = 0;
@@ -896,6 +901,9 @@ class TimeBase {
 
   bool locked() const { return locked_; }
   uint64_t frame0_cycle() const { return frame0_cycle_; }
+  // Count of frame 0, the CountStart parameter of the build
+  void set_count_start(uint64_t count) { count_start_ = count; }
+  uint64_t count_start() const { return count_start_; }
   void set_frame0_cycle(uint64_t cycle) {
     frame0_cycle_ = cycle;
     frame0_known_ = true;
@@ -907,7 +915,7 @@ class TimeBase {
   bool is_epoch(uint64_t count) const;
 
   // Frame and slot of a core cycle at the sample inputs
-  uint64_t frame_of(uint64_t cycle) const { return (cycle - frame0_cycle_) / kCyclesPerFrame; }
+  uint64_t frame_of(uint64_t cycle) const { return count_start_ + (cycle - frame0_cycle_) / kCyclesPerFrame; }
   int slot_of(uint64_t cycle) const { return static_cast<int>((cycle - frame0_cycle_) % kCyclesPerFrame); }
   bool frame0_known() const { return frame0_known_; }
 
@@ -949,6 +957,7 @@ class TimeBase {
   bool locked_ = false;
   bool frame0_known_ = false;
   uint64_t frame0_cycle_ = 0;
+  uint64_t count_start_ = 0;
   std::vector<Era> epoch_eras_;
   uint64_t pps_start_ = 0;
   uint64_t pps_period_ = 40000000;
@@ -1022,8 +1031,9 @@ class Block {
   Channel& channel(int c) { return channels_.at(c); }
   LoopEngine& loop() { return loop_; }
 
-  // Frame 0's band-0 strobe cycle, for cycle-to-frame conversion
+  // Frame 0's band-0 strobe cycle and count, for cycle-to-frame conversion
   void set_frame0_cycle(uint64_t cycle);
+  void set_count_start(uint64_t count) { time_.set_count_start(count); }
 
   // Descriptor shadow and channel control
   void set_descriptor(int c, const Descriptor& desc) { shadow_.at(c) = desc; }

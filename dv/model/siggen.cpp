@@ -64,8 +64,9 @@ double SignalGenerator::amplitude(int index) const {
   return std::sqrt(2.0 * std::pow(10.0, s.cn0_dbhz / 10.0) / kSampleRate);
 }
 
-SignalGenerator::CodePhase SignalGenerator::code_phase(int index, uint64_t n) const {
+SignalGenerator::CodePhase SignalGenerator::code_phase(int index, uint64_t count) const {
   const SatelliteConfig& s = sats_.at(index);
+  uint64_t n = count - count_start_;
   long double phase = static_cast<long double>(s.code_phase_chips) +
                       static_cast<long double>(n) * chip_rate_hz(index) / kSampleRate;
   long double whole = std::floor(phase);
@@ -81,8 +82,9 @@ SignalGenerator::CodePhase SignalGenerator::code_phase(int index, uint64_t n) co
   return p;
 }
 
-double SignalGenerator::carrier_phase(int index, uint64_t n) const {
+double SignalGenerator::carrier_phase(int index, uint64_t count) const {
   const SatelliteConfig& s = sats_.at(index);
+  uint64_t n = count - count_start_;
   long double phase = static_cast<long double>(s.carrier_phase_cycles) +
                       static_cast<long double>(n) * carrier_hz(index) / kSampleRate;
   return static_cast<double>(phase);
@@ -98,7 +100,8 @@ int SignalGenerator::chip_value(int index, int64_t chip_in_period, int64_t perio
   return v;
 }
 
-bool SignalGenerator::pulse_active(int band, uint64_t n) const {
+bool SignalGenerator::pulse_active(int band, uint64_t count) const {
+  uint64_t n = count - count_start_;
   for (const PulseConfig& p : pulses_) {
     if (p.band != band || p.period_samples == 0) continue;
     if (static_cast<double>(n % p.period_samples) < p.duty * static_cast<double>(p.period_samples)) return true;
@@ -115,7 +118,7 @@ std::array<RawSample, kNumBands> SignalGenerator::next() {
   for (int k = 0; k < num_satellites(); ++k) {
     const SatelliteConfig& s = sats_[k];
     if (!s.enabled) continue;
-    CodePhase p = code_phase(k, n);
+    CodePhase p = code_phase(k, count_start_ + n);
     int bit = chip_value(k, p.chip, p.periods);
     if (s.boc && p.fraction >= 0.5) bit ^= 1;
     double a = amplitude(k) * (bit ? -1.0 : 1.0);

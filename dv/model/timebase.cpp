@@ -29,7 +29,7 @@ void TimeBase::enable(uint64_t cycle) {
   (void)cycle;
   enabled_ = true;
   locked_ = false;
-  next_count_ = 0;
+  next_count_ = count_start_;
   building_valid_ = false;
 }
 
@@ -119,7 +119,11 @@ void TimeBase::write_epoch_enable(uint64_t cycle, bool enable) {
     epoch_eras_.push_back(Era{epoch_start_, epoch_period_, first_term(epoch_start_, epoch_period_, cycle), ~0ull});
   } else if (!enable && open) {
     uint64_t stop = 0;
-    if (frame0_known_ && cycle > frame0_cycle_) stop = (cycle - frame0_cycle_ + kCyclesPerFrame - 1) / kCyclesPerFrame;
+    if (frame0_known_ && cycle > frame0_cycle_) {
+      stop = count_start_ + (cycle - frame0_cycle_ + kCyclesPerFrame - 1) / kCyclesPerFrame;
+    } else {
+      stop = count_start_;
+    }
     epoch_eras_.back().stop = stop;
   }
 }
@@ -148,11 +152,11 @@ bool TimeBase::pps_high(uint64_t cycle) const {
   if (!pps_enable_ && pps_stop_cycle_ == ~0ull) return false;
   uint64_t lead = frame0_cycle_ + static_cast<uint64_t>(pps_slot_) + 1;
   if (cycle < lead) return false;
-  uint64_t last_frame = (cycle - lead) / kCyclesPerFrame;
+  uint64_t last_frame = count_start_ + (cycle - lead) / kCyclesPerFrame;
   if (last_frame < pps_first_ || last_frame < pps_start_) return false;
   uint64_t edge_frame = pps_start_ + (last_frame - pps_start_) / pps_period_ * pps_period_;
-  if (edge_frame < pps_first_) return false;
-  uint64_t edge = lead + kCyclesPerFrame * edge_frame;
+  if (edge_frame < pps_first_ || edge_frame < count_start_) return false;
+  uint64_t edge = lead + kCyclesPerFrame * (edge_frame - count_start_);
   return cycle < edge + pps_width_;
 }
 
@@ -176,13 +180,13 @@ void TimeBase::time_mark_release(uint64_t first_access_cycle) {
 }
 
 uint64_t TimeBase::read_stage_cycle(uint64_t count, int slot) const {
-  return frame0_cycle_ + kCyclesPerFrame * count + kFrameLatency + static_cast<uint64_t>(slot);
+  return frame0_cycle_ + kCyclesPerFrame * (count - count_start_) + kFrameLatency + static_cast<uint64_t>(slot);
 }
 
 uint64_t TimeBase::first_frame_at_or_after(uint64_t cycle, int slot) const {
   uint64_t base = frame0_cycle_ + kFrameLatency + static_cast<uint64_t>(slot);
-  if (cycle <= base) return 0;
-  return (cycle - base + kCyclesPerFrame - 1) / kCyclesPerFrame;
+  if (cycle <= base) return count_start_;
+  return count_start_ + (cycle - base + kCyclesPerFrame - 1) / kCyclesPerFrame;
 }
 
 }  // namespace olt_model

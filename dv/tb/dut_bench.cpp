@@ -91,6 +91,7 @@ void DutBench::read_outputs(Pins& pins) {
   pins.irq = top.irq_o;
   pins.pps = top.pps_o;
   pins.lanes = top.lanes_o;
+  pins.count_start = top.count_start_o;
   pins.merge_valid = top.merge_valid_o;
   pins.merge_channel = top.merge_channel_o;
   pins.merge_count = top.merge_count_o;

@@ -46,7 +46,7 @@ void Harness::background_turn() {
   if (time_on_) {
     notify_frames();
     uint64_t frame = current_frame();
-    if (frame > model_lag) advance_model(frame - model_lag);
+    if (frame > count_start_ + model_lag) advance_model(frame - model_lag);
   }
 
   // Come back with the next sample, or earlier when the drain falls due
@@ -76,19 +76,23 @@ void Harness::hard_reset(int cycles) {
   env.tick();
   env.tick();
 
-  // Take the channel count from the build
+  // Take the channel count and the first count from the build
   options.channels = env.pins.lanes * kNumSlots;
+  count_start_ = env.pins.count_start;
+  source.count_start = count_start_;
+  generator.set_count_start(count_start_);
+  if (model_frame < count_start_) model_frame = count_start_;
 }
 
 uint64_t Harness::current_frame() const {
-  if (!time_on_ || env.cycle() < frame0_cycle_ + 24) return 0;
-  return (env.cycle() - frame0_cycle_ - 24) / 12;
+  if (!time_on_ || env.cycle() < frame0_cycle_ + 24) return count_start_;
+  return count_start_ + (env.cycle() - frame0_cycle_ - 24) / 12;
 }
 
 uint64_t Harness::first_frame_at_or_after(uint64_t cycle, int slot) const {
-  uint64_t first = read_stage(0, slot);
-  if (cycle <= first) return 0;
-  return (cycle - first + 11) / 12;
+  uint64_t first = read_stage(count_start_, slot);
+  if (cycle <= first) return count_start_;
+  return count_start_ + (cycle - first + 11) / 12;
 }
 
 void Harness::enable_time_base() {
@@ -101,7 +105,7 @@ void Harness::enable_time_base() {
   if (frame0_cycle_ - done < 3) log.error("time base enabled too close to a strobe");
   source.start_frames(frame0_cycle_);
   time_on_ = true;
-  model_frame = 0;
+  model_frame = count_start_;
   log.info("time base on, frame 0 at cycle %llu", (unsigned long long)frame0_cycle_);
 }
 
@@ -126,7 +130,7 @@ void Harness::stop_time_base(int delay) {
               (unsigned long long)done, (long long)(done - strobe), (unsigned long long)strobe, delay);
   }
 
-  // Take the run's frames through the model, then count the next run from zero
+  // Take the run's frames through the model, then count the next run from the first count again
   notify_frames();
   while (!source.frames.empty()) {
     model_frame_step(model_frame);
@@ -136,7 +140,7 @@ void Harness::stop_time_base(int delay) {
   frames_notified_ = 0;
   time_on_ = false;
   log.info("time base stopped in cycle %llu after %llu frames", (unsigned long long)done,
-           (unsigned long long)model_frame);
+           (unsigned long long)(model_frame - count_start_));
 }
 
 void Harness::set_epoch(uint64_t start, uint32_t period) {
@@ -190,7 +194,7 @@ void Harness::drain_rings(bool release) {
         auto last = meas_last_response_.find(ring->read_index);
         uint64_t epoch = received_meas.back().header.count;
         if (last != meas_last_response_.end() && time_on_) {
-          uint64_t epoch_cycle = frame0_cycle_ + 12 * epoch;
+          uint64_t epoch_cycle = frame0_cycle_ + 12 * (epoch - count_start_);
           meas_latency.push_back(last->second - epoch_cycle);
           meas_last_response_.erase(last);
         }
@@ -440,7 +444,7 @@ void Harness::settle_and_check(uint64_t cycles) {
   run_cycles(cycles);
   drain_rings();
   uint64_t last = current_frame();
-  advance_model(last > model_lag ? last - model_lag : 0);
+  advance_model(last > count_start_ + model_lag ? last - model_lag : count_start_);
   uint64_t checked_to = model_frame;
 
   for (int c = 0; c < kNumChannels; c++) {
@@ -511,7 +515,7 @@ void Harness::restart_model() {
   epoch_drops_ = 0;
   held_epochs.clear();
   for (auto& writes : front_end_writes_) writes.clear();
-  model_frame = 0;
+  model_frame = count_start_;
   dump_ring.read_index = 0;
   meas_ring.read_index = 0;
 }
@@ -520,6 +524,7 @@ void Harness::write_front_end(int band, uint32_t offset, uint32_t value) {
   static olt_model::Block timing;
   apb.write(0x300 + 0x100 * band + offset, value);
   timing.set_frame0_cycle(frame0_cycle_);
+  timing.set_count_start(count_start_);
   front_end_writes_[band].emplace(timing.front_end_frame(apb.result().done_cycle), std::make_pair(offset, value));
 }
 

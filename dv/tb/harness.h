@@ -87,11 +87,13 @@ class Harness {
   void enable_time_base();
   // Clear CTRL.ENABLE with the write completing `delay` cycles (1 to 11) after a band-0 strobe, whose frame
   // is cut. The model takes the frames of the run that ends, and enable_time_base starts the next run at
-  // count 0. Every channel must be idle.
+  // the build's first count. Every channel must be idle.
   void stop_time_base(int delay = 8);
   bool time_base_on() const { return time_on_; }
   uint64_t frame0_cycle() const { return frame0_cycle_; }
-  uint64_t read_stage(uint64_t frame, int slot) const { return frame0_cycle_ + 12 * frame + 24 + slot; }
+  // Count of frame 0, the CountStart parameter of the build; frames are named by their counts
+  uint64_t count_start() const { return count_start_; }
+  uint64_t read_stage(uint64_t frame, int slot) const { return frame0_cycle_ + 12 * (frame - count_start_) + 24 + slot; }
   uint64_t first_frame_at_or_after(uint64_t cycle, int slot) const;
   uint64_t current_frame() const;
   void set_epoch(uint64_t start, uint32_t period);
@@ -170,6 +172,7 @@ class Harness {
   uint64_t loop_reset_frame_ = kNoFrame;
   bool time_on_ = false;
   uint64_t frame0_cycle_ = 0;
+  uint64_t count_start_ = 0;
   bool epoch_on_ = false;
   uint64_t epoch_start_ = 0;
   uint64_t epoch_period_ = 40000000;

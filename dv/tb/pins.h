@@ -54,8 +54,9 @@ struct Pins {
   bool irq = false;
   bool pps = false;
 
-  // Lanes of the design, and its merge probe
+  // Lanes and first count of the design, and its merge probe
   int lanes = 8;
+  uint64_t count_start = 0;
   bool merge_valid = false;
   uint8_t merge_channel = 0;
   uint64_t merge_count = 0;

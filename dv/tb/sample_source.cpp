@@ -27,7 +27,7 @@ void SampleSource::drive(Pins& pins, uint64_t cycle) {
 
   // Draw the frame's samples at its band-0 strobe
   if (strobe) {
-    uint64_t count = (cycle - frame0_cycle_) / 12;
+    uint64_t count = count_start + (cycle - frame0_cycle_) / 12;
     current_ = Frame();
     current_.count = count;
     current_.reaches_engine = cycle + 12 < stop_cycle_;
@@ -40,7 +40,7 @@ void SampleSource::drive(Pins& pins, uint64_t cycle) {
   }
 
   for (int band = 0; band < 2; band++) {
-    uint64_t count = (cycle - frame0_cycle_) / 12;
+    uint64_t count = count_start + (cycle - frame0_cycle_) / 12;
     bool send = strobe && !missing.count({band, count});
 
     // A doubled strobe repeats six cycles later with other values

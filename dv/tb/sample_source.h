@@ -16,6 +16,8 @@ class SampleSource : public Agent {
   // Strobe every 12 cycles at this phase of the cycle count
   int phase = 0;
   bool running = true;
+  // Count of frame 0
+  uint64_t count_start = 0;
 
   // Frame 0 starts at this cycle; earlier strobes carry zero samples
   void start_frames(uint64_t frame0_cycle) {
@@ -28,7 +30,7 @@ class SampleSource : public Agent {
   // end but reaches the engines after the stop.
   void stop_frames(uint64_t cycle) { stop_cycle_ = cycle; }
   bool started() const { return started_; }
-  void reset_frames() { started_ = false; next_count_ = 0; }
+  void reset_frames() { started_ = false; next_count_ = count_start; }
   uint64_t frame0_cycle() const { return frame0_cycle_; }
 
   // Next strobe cycle at or after `cycle`

@@ -69,15 +69,17 @@ AcqBench::AcqBench(Harness& harness, const AcqSearch& capture)
 }
 
 void AcqBench::observe(const SampleSource::Frame& frame) {
-  // A restart of the time base counts again from zero, and the capture path goes on
-  if (frame.count == 0 && next_frame_ != 0) {
+  // A restart of the time base counts again from the first count, and the capture path goes on
+  uint64_t first = harness_.count_start();
+  if (next_frame_ == 0) next_frame_ = first;
+  if (frame.count == first && next_frame_ != first) {
     run_starts_.push_back(arrivals_);
     harness_.log.info("acquisition bench: time base restarted after %llu frames", (unsigned long long)arrivals_);
   } else if (frame.count != next_frame_) {
     harness_.log.error("acquisition bench: frame %llu follows %llu", (unsigned long long)frame.count,
                        (unsigned long long)next_frame_);
   }
-  if (frame.count == 0) drawn_run_start_ = drawn_;
+  if (frame.count == first) drawn_run_start_ = drawn_;
   drawn_++;
   int band = capture_.config.band ? 1 : 0;
   Sample sample = front_end_.process(frame.raw[band], frame.present[band], frame.count);
@@ -106,7 +108,7 @@ uint64_t AcqBench::count_of(uint64_t arrival) const {
   for (uint64_t run_start : run_starts_) {
     if (run_start <= arrival) start = run_start;
   }
-  return arrival - start;
+  return harness_.count_start() + arrival - start;
 }
 
 // The step frame follows the first run's last capture by the replays of that capture
@@ -234,6 +236,7 @@ void AcqBench::start(const AcqSearch& search, uint64_t done_at) {
   // The command applies from the first frame whose raw sample reaches the front end at or after its completion
   static Block timing;
   timing.set_frame0_cycle(harness_.frame0_cycle());
+  timing.set_count_start(harness_.count_start());
   command_frame_ = timing.front_end_frame(result.done_cycle);
   command_arrival_ = arrival_of(command_frame_);
 
@@ -297,12 +300,12 @@ void AcqBench::check(AcqOutcome& outcome) {
   uint64_t done_arrival = arrivals_ - 1;
   uint64_t frame0 = harness_.frame0_cycle();
   if (harness_.time_base_on() && outcome.done_cycle >= frame0 + 24) {
-    done_arrival = std::min(done_arrival, arrival_of((outcome.done_cycle - frame0 - 24) / 12));
+    done_arrival = std::min(done_arrival, arrival_of(harness_.count_start() + (outcome.done_cycle - frame0 - 24) / 12));
   }
 
   // Restart of the time base while the search was busy
   AcqRestartWatch watch;
-  watch.start();
+  watch.start(harness_.count_start());
   for (uint64_t arrival = busy_arrival_; arrival <= done_arrival; arrival++) watch.frame(count_of(arrival), arrival);
   outcome.restart = watch.restart();
   if (outcome.restart) {

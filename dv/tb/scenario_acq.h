@@ -99,7 +99,7 @@ class AcqBench {
   uint64_t busy_arrival_ = 0;
   uint64_t drawn_ = 0;
   uint64_t drawn_run_start_ = 0;
-  uint64_t arrival_of(uint64_t count) const { return run_starts_.back() + count; }
+  uint64_t arrival_of(uint64_t count) const { return run_starts_.back() + count - harness_.count_start(); }
   uint64_t count_of(uint64_t arrival) const;
 
   void observe(const SampleSource::Frame& frame);

@@ -4,7 +4,8 @@ module tb_top
   import olt_pkg::*;
 #(
   parameter int unsigned Lanes = NumLanes,
-  parameter int unsigned Cells = olt_acq_pkg::NumCells
+  parameter int unsigned Cells = olt_acq_pkg::NumCells,
+  parameter logic [CountWidth-1:0] CountStart = '0
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
@@ -57,8 +58,9 @@ module tb_top
   output logic                      pps_o,
   input  logic                      time_mark_i,
 
-  // Size of the design and its merge probe
+  // Size and first count of the design, and its merge probe
   output logic [3:0]                lanes_o,
+  output logic [CountWidth-1:0]     count_start_o,
   output logic                      merge_valid_o,
   output logic [ChannelWidth-1:0]   merge_channel_o,
   output logic [CountWidth-1:0]     merge_count_o
@@ -79,8 +81,9 @@ module tb_top
   olt_top u_dut (
 `else
   olt_top #(
-    .Lanes(Lanes),
-    .Cells(Cells)
+    .Lanes     (Lanes),
+    .Cells     (Cells),
+    .CountStart(CountStart)
   ) u_dut (
 `endif
     .clk_i           (clk_i),
@@ -147,6 +150,7 @@ module tb_top
   assign m_axi_ar_zero_o = ~|{arid, arlen, arsize, arburst, arlock, arcache, arprot, arqos};
 
   assign lanes_o = 4'(Lanes);
+  assign count_start_o = CountStart;
 
   // Read the merge probe through its hierarchical name, bit by bit in a netlist
   olt_merge_probe_t merge_probe;

@@ -547,3 +547,58 @@ MODEL_TEST(block_all_channels_dump_into_full_ring) {
   CHECK_EQ(b.latencies.size(), size_t(kNumChannels));
   for (const LatencyEvent& e : b.latencies) CHECK_EQ(e.cycles(), 1200u);
 }
+
+MODEL_TEST(time_base_count_start) {
+  // Frame 0 counts from a preset five frames before the carry into bit 32
+  constexpr uint64_t kStart = (1ull << 32) - 5;
+  TimeBase t;
+  t.set_count_start(kStart);
+  t.enable(0);
+  std::array<RawSample, kNumBands> raw{};
+  std::vector<TimeBase::Frame> frames;
+  for (uint64_t cycle = 0; cycle < 12 * 10 + 20; ++cycle) {
+    std::array<bool, kNumBands> valid{};
+    valid[0] = valid[1] = cycle >= 7 && (cycle - 7) % 12 == 0;
+    TimeBase::Frame f;
+    if (t.cycle(cycle, valid, raw, &f)) frames.push_back(f);
+  }
+  CHECK(frames.size() >= 9);
+  for (size_t k = 0; k < frames.size(); ++k) CHECK_EQ(frames[k].count, kStart + k);
+  CHECK_EQ(t.frame_of(7 + 12 * 5), 1ull << 32);
+  CHECK_EQ(t.read_stage_cycle(kStart + 2, 11), 7u + 24 + 24 + 11);
+  CHECK_EQ(t.first_frame_at_or_after(7 + 24 + 11, 11), kStart);
+  CHECK_EQ(t.first_frame_at_or_after(7 + 24 + 11 + 12 * 5, 11), 1ull << 32);
+
+  // Epoch terms below the first count are found past the carry, and a stop names a count
+  TimeBase e;
+  e.set_count_start(kStart);
+  e.set_frame0_cycle(kFrame0);
+  e.set_epoch_sequence(kStart - 400000 + 12, 400000);
+  e.write_epoch_enable(kFrame0 + 12 * 2 + 1, true);
+  CHECK(!e.is_epoch(kStart - 400000 + 12));
+  CHECK(e.is_epoch(kStart + 12));
+  e.write_epoch_enable(kFrame0 + 12 * 400012 + 1, false);
+  CHECK(e.is_epoch(kStart + 400012));
+  CHECK(!e.is_epoch(kStart + 800012));
+
+  // PPS edge of count 2^32 + 20, and a time mark in frame 2^32 - 1
+  Block b;
+  b.set_count_start(kStart);
+  b.set_frame0_cycle(kFrame0);
+  uint64_t pps_start = (1ull << 32) + 20;
+  CHECK(b.apb_write(101, 0x120, uint32_t(pps_start)));
+  CHECK(b.apb_write(101, 0x124, uint32_t(pps_start >> 32)));
+  CHECK(b.apb_write(101, 0x128, 50));
+  CHECK(b.apb_write(101, 0x12C, 30));
+  CHECK(b.apb_write(101, 0x130, (5u << 8) | 1));
+  uint64_t edge = kFrame0 + 12 * 25 + 5 + 1;
+  CHECK(!b.time_base().pps_high(edge - 1));
+  CHECK(b.time_base().pps_high(edge));
+  CHECK(!b.time_base().pps_high(edge + 30));
+  CHECK(b.time_base().pps_high(edge + 12 * 50));
+  TimeBase m;
+  m.set_count_start(kStart);
+  m.set_frame0_cycle(kFrame0);
+  m.time_mark_edge(kFrame0 + 12 * 4 + 11);
+  CHECK_EQ(m.time_mark().frame, (1ull << 32) - 1);
+}
