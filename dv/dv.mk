@@ -20,13 +20,14 @@ SIM_THREAD_FLAGS := $(if $(filter-out 1,$(SIM_THREADS)),--threads $(SIM_THREADS)
 # takes minutes
 SIM_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
-# Top-level parameters of the design as name=value, empty for the full size
+# Top-level parameters of the design as name=value, empty for the full size. Each flag is double-quoted
+# because a sized value such as 64'hFFFF15A0 carries a single quote.
 SIM_PARAMS ?=
-SIM_PARAM_FLAGS := $(addprefix -G,$(SIM_PARAMS))
+SIM_PARAM_FLAGS := $(foreach param,$(SIM_PARAMS),"-G$(param)")
 
 # Rebuild when the thread count, the optimization levels or the parameters change
 SIM_CONFIG := threads=$(SIM_THREADS) $(SIM_OPT) $(SIM_PARAMS)
-$(shell mkdir -p $(SIM_DIR) && (echo '$(SIM_CONFIG)' | cmp -s - $(SIM_DIR)/config || echo '$(SIM_CONFIG)' > $(SIM_DIR)/config))
+$(shell mkdir -p $(SIM_DIR) && (echo "$(SIM_CONFIG)" | cmp -s - $(SIM_DIR)/config || echo "$(SIM_CONFIG)" > $(SIM_DIR)/config))
 
 SIM_CFLAGS := -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
 SIM_VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique $(SIM_THREAD_FLAGS) $(SIM_PARAM_FLAGS) \
@@ -73,6 +74,17 @@ top_track_reduced:
 	@$(MAKE) --no-print-directory BUILD=$(REDUCED_BUILD) SIM_PARAMS="$(REDUCED_PARAMS)" sim
 	@echo "top_track_reduced: top_track seed $(SEED) with $(REDUCED_PARAMS)"
 	$(REDUCED_BUILD)/olt_sim --test top_track --seed $(SEED)
+
+# Time base carry on a build whose count starts 60,000 frames (0.72 million cycles) before the carry
+# into COUNT_HI, in a build folder of its own
+CARRY_PARAMS ?= CountStart=64'hFFFF15A0
+CARRY_BUILD  ?= $(BUILD)/carry
+
+.PHONY: top_count_carry
+top_count_carry:
+	@$(MAKE) --no-print-directory BUILD=$(CARRY_BUILD) SIM_PARAMS="$(CARRY_PARAMS)" sim
+	@echo "top_count_carry: seed $(SEED) with $(CARRY_PARAMS)"
+	$(CARRY_BUILD)/olt_sim --test top_count_carry --seed $(SEED)
 
 # Harness against the reference model behind the pins, for checking the harness itself
 MODEL_SIM_SRCS := $(filter-out dv/tb/dut_bench.cpp dv/tb/selftest.cpp,$(wildcard dv/tb/*.cpp)) $(MODEL_SRCS)

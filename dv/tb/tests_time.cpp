@@ -1,6 +1,8 @@
 // PPS and time-mark tests against the model time base
 
+#include <algorithm>
 #include <cstdio>
+#include <random>
 
 #include "regmap.h"
 #include "tests.h"
@@ -30,12 +32,13 @@ class TimeProbe : public Agent {
   uint64_t pps_rises = 0;
   uint64_t pps_high_cycles = 0;
   uint64_t irq_rise = 0;
+  uint64_t first_rise = 0;
 
   void drive(Pins& pins, uint64_t cycle) override { pins.time_mark = cycle >= mark_from && cycle < mark_to; }
   void sample(const Pins& pins, uint64_t cycle) override {
     bool want = model_.pps_high(cycle);
     if (pins.pps != want && pps_mismatches++ == 0) first_mismatch = cycle;
-    if (pins.pps && !pps_) pps_rises++;
+    if (pins.pps && !pps_ && pps_rises++ == 0) first_rise = cycle;
     pps_high_cycles += pins.pps;
     pps_ = pins.pps;
     if (pins.irq && !irq_) irq_rise = cycle;
@@ -187,10 +190,277 @@ void test_stop_phase(Harness& harness, const RunOptions& options) {
   expect_true(harness, count >= 100 && count < 200, "COUNT_LO after the last start");
 }
 
+
+// Time base carry into COUNT_HI, on the build whose count starts 60,000 frames before it
+
+constexpr uint64_t kCarry = 1ull << 32;
+constexpr uint64_t kCarryLead = 60000;
+
+struct FrameRead {
+  uint32_t value = 0;
+  uint64_t frame = 0;
+};
+
+// Read a register at once and give the frame of its first access cycle, whose value a time base register
+// returns. The test places every read inside one frame, so it checks that as well.
+FrameRead read_in_frame(Harness& harness, const olt_model::TimeBase& model, uint32_t addr) {
+  ApbResult result = harness.apb.transfer(false, addr, 0);
+  if (result.slverr) harness.log.error("read 0x%03x got PSLVERR", addr);
+  FrameRead read{result.rdata, model.frame_of(result.setup_cycle + 1)};
+  if (model.frame_of(result.done_cycle) != read.frame) {
+    harness.log.error("read 0x%03x spans frames %llu to %llu, the test lost its place", addr,
+                      (unsigned long long)read.frame, (unsigned long long)model.frame_of(result.done_cycle));
+  }
+  return read;
+}
+
+class CarryTest {
+ public:
+  CarryTest(Harness& harness, const olt_model::TimeBase& model) : harness_(harness), model_(model) {}
+
+  // Cycle of a slot of a frame at the sample inputs
+  uint64_t cycle_of(uint64_t frame, int slot) const {
+    return harness_.frame0_cycle() + 12 * (frame - harness_.count_start()) + uint64_t(slot);
+  }
+
+  // Run with the background turns up to shortly before a cycle, then step to it exactly
+  void reach(uint64_t cycle) {
+    while (harness_.env.cycle() + 400 < cycle) {
+      harness_.run_cycles(std::min<uint64_t>(cycle - 400 - harness_.env.cycle(), 4096));
+    }
+    if (harness_.env.cycle() > cycle) {
+      harness_.log.error("test behind its schedule: cycle %llu, aimed at %llu", (unsigned long long)harness_.env.cycle(),
+                         (unsigned long long)cycle);
+    }
+    while (harness_.env.cycle() < cycle) harness_.env.tick();
+  }
+
+  // COUNT_LO in frame `frame`, capturing the upper half for COUNT_HI
+  void count_lo(uint64_t frame, int slot) {
+    reach(cycle_of(frame, slot));
+    FrameRead read = read_in_frame(harness_, model_, kCountLo);
+    expect_frame(read, frame, "COUNT_LO");
+    char what[64];
+    std::snprintf(what, sizeof what, "COUNT_LO in frame 0x%llx", (unsigned long long)read.frame);
+    expect_eq(harness_, read.value, uint32_t(read.frame), what);
+    captured_hi_ = uint32_t(read.frame >> 32);
+    lo_frame_ = read.frame;
+  }
+
+  // COUNT_HI, which returns the upper half captured by the last COUNT_LO read
+  void count_hi(uint64_t frame, int slot) {
+    reach(cycle_of(frame, slot));
+    FrameRead read = read_in_frame(harness_, model_, kCountHi);
+    expect_frame(read, frame, "COUNT_HI");
+    char what[96];
+    std::snprintf(what, sizeof what, "COUNT_HI in frame 0x%llx after COUNT_LO in frame 0x%llx",
+                  (unsigned long long)read.frame, (unsigned long long)lo_frame_);
+    expect_eq(harness_, read.value, captured_hi_, what);
+    std::printf("COUNT pair: LO in frame 0x%llx, HI in frame 0x%llx, HI %u\n", (unsigned long long)lo_frame_,
+                (unsigned long long)read.frame, read.value);
+    pairs_++;
+  }
+
+  int pairs() const { return pairs_; }
+
+ private:
+  void expect_frame(const FrameRead& read, uint64_t frame, const char* what) {
+    if (read.frame != frame) {
+      harness_.log.error("%s read in frame 0x%llx, the test aimed at 0x%llx", what, (unsigned long long)read.frame,
+                         (unsigned long long)frame);
+    }
+  }
+
+  Harness& harness_;
+  const olt_model::TimeBase& model_;
+  uint32_t captured_hi_ = 0;
+  uint64_t lo_frame_ = 0;
+  int pairs_ = 0;
+};
+
+// Descriptor of a 1 ms C/A channel whose code epoch falls on `epoch_sample`, `lead` samples after the start
+olt_model::Descriptor epoch_descriptor(Harness& harness, int prn, uint32_t rate, uint64_t epoch_sample, uint64_t lead) {
+  constexpr uint64_t kLength = 1023;
+  olt_model::Descriptor desc;
+  unsigned __int128 phase = (static_cast<unsigned __int128>(kLength) << 32) - static_cast<unsigned __int128>(lead + 1) * rate;
+  int chip = int(uint64_t(phase >> 32));
+  desc.start = olt_model::lfsr_start_group(olt_model::ca_lfsr_config(prn, 0), int(kLength), chip, uint32_t(phase),
+                                           0, epoch_sample - lead);
+  desc.start.start_at_count = true;
+  desc.update.code_rate = rate;
+  desc.update.carr_rate = 0x0100'0000;
+  desc.update.int_len = 1;
+  desc.update.spacing = 4;
+  desc.update.loop = default_loop_config();
+  // Hold the code rate, so the integration boundaries stay where they were placed
+  desc.update.code_mode = true;
+  return desc;
+}
+
+bool has_dump(Harness& harness, int c, uint64_t count) {
+  for (const olt_model::DumpRecord& record : harness.matched_dumps[c]) {
+    if (record.count == count) return true;
+  }
+  return false;
+}
+
+void test_count_carry(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  ApbDriver& apb = harness.apb;
+  uint64_t first = harness.count_start();
+  std::printf("count of frame 0 from the build: 0x%016llx\n", (unsigned long long)first);
+  if (first >= kCarry || kCarry - first < 40000 || kCarry - first > 100000) {
+    harness.log.error("the build's first count 0x%llx does not place the carry 40,000 to 100,000 frames ahead; "
+                      "run this test through make top_count_carry", (unsigned long long)first);
+    return;
+  }
+  const uint64_t carry = kCarry;
+  apb.write(kIrqEnable, kIrqTimeMark);
+  harness.enable_time_base();
+  olt_model::TimeBase model;
+  model.set_count_start(first);
+  model.set_frame0_cycle(harness.frame0_cycle());
+  TimeProbe probe(model);
+  harness.env.add(probe);
+  CarryTest carry_test(harness, model);
+  carry_test.count_lo(first + 2, 2);
+  carry_test.count_hi(first + 3, 2);
+
+  // Epoch sequence that starts below the first count and has its term on the carry
+  harness.set_epoch(carry - 3 * 400000, 400000);
+
+  // Signals, and four channels whose samples or starts cross the carry
+  int sat_a = add_ca(harness, 3, 1500.0, 45.0, rng);
+  int sat_b = add_ca(harness, 7, -2200.0, 45.0, rng);
+  uint32_t rate_a = harness.generator.code_rate_word(sat_a);
+  uint32_t rate_b = harness.generator.code_rate_word(sat_b);
+  const int ch_a = 0, ch_b = 13, ch_c = 38, ch_d = 95;
+
+  // Channel A: an integration ends on frame 2^32 - 1
+  olt_model::Descriptor a = epoch_descriptor(harness, 3, rate_a, carry - 1, 30000);
+  // Channel B: an integration runs from 35,000 frames before the carry to about 5,000 after it
+  olt_model::Descriptor b = epoch_descriptor(harness, 7, rate_b, carry - 35000, 999);
+  std::vector<uint64_t> dumps_a = predict_dumps(a.start.start_count, a.start.start_chip, a.start.start_frac, rate_a,
+                                                1023, 0, 1, 2);
+  std::vector<uint64_t> dumps_b = predict_dumps(b.start.start_count, b.start.start_chip, b.start.start_frac, rate_b,
+                                                1023, 0, 1, 2);
+  std::printf("channel %d: start 0x%llx, dumps at 0x%llx and 0x%llx\n", ch_a, (unsigned long long)a.start.start_count,
+              (unsigned long long)dumps_a[0], (unsigned long long)dumps_a[1]);
+  std::printf("channel %d: start 0x%llx, dumps at 0x%llx and 0x%llx\n", ch_b, (unsigned long long)b.start.start_count,
+              (unsigned long long)dumps_b[0], (unsigned long long)dumps_b[1]);
+  expect_eq(harness, dumps_a[0], carry - 1, "channel A's first integration end");
+  expect_true(harness, dumps_b[0] < carry - 1 && dumps_b[1] >= carry, "channel B's second integration spans the carry");
+  harness.write_descriptor(ch_a, a);
+  expect_true(harness, harness.go(ch_a), "channel A's go refused");
+  harness.write_descriptor(ch_b, b);
+  expect_true(harness, harness.go(ch_b), "channel B's go refused");
+
+  // Channel C waits across the carry for a start sample with START_COUNT_HI = 1
+  carry_test.reach(carry_test.cycle_of(carry - 3000, 0));
+  olt_model::Descriptor c = epoch_descriptor(harness, 3, rate_a, carry + 1000 + 900, 900);
+  expect_eq(harness, c.start.start_count >> 32, 1, "channel C's START_COUNT_HI");
+  harness.write_descriptor(ch_c, c);
+  expect_true(harness, harness.go(ch_c), "channel C's go refused");
+
+  // PPS whose first term at least 8 frames after the enable is 3 frames past the carry
+  carry_test.reach(carry_test.cycle_of(carry - 1000, 0));
+  const uint64_t pps_start = carry + 3 - 100 * 1000;
+  const uint32_t pps_period = 1000, pps_width = 6000;
+  const int pps_slot = 5;
+  apb.write(kPpsStartLo, uint32_t(pps_start));
+  apb.write(kPpsStartHi, uint32_t(pps_start >> 32));
+  apb.write(kPpsPeriod, pps_period);
+  apb.write(kPpsWidth, pps_width);
+  model.set_pps_sequence(pps_start, pps_period, pps_width, pps_slot);
+  apb.write(kPpsCtrl, 1u | uint32_t(pps_slot) << 8);
+  model.write_pps_enable(apb.result().done_cycle, true);
+  uint64_t pps_edge = harness.frame0_cycle() + pps_slot + 1 + 12 * (carry + 3 - first);
+  harness.log.info("PPS start 0x%llx, period %u, enabled in frame 0x%llx, first edge expected at cycle %llu",
+                   (unsigned long long)pps_start, pps_period,
+                   (unsigned long long)model.frame_of(apb.result().setup_cycle + 1), (unsigned long long)pps_edge);
+
+  // Channel D: a go without START_AT_COUNT whose start sample S0 is past the carry
+  carry_test.reach(carry_test.cycle_of(carry - 100, 0));
+  olt_model::Descriptor d = epoch_descriptor(harness, 7, rate_b, carry + 500, 400);
+  d.start.start_at_count = false;
+  d.start.start_count = 0;
+  harness.write_descriptor(ch_d, d);
+  expect_true(harness, harness.go(ch_d), "channel D's go refused");
+  std::printf("channel %d: go taken in frame 0x%llx, start sample 0x%llx\n", ch_d,
+              (unsigned long long)harness.last_go_frame, (unsigned long long)(harness.last_go_frame + 128));
+  expect_true(harness, harness.last_go_frame < carry && harness.last_go_frame + 128 >= carry,
+              "channel D's take before the carry and start after it");
+
+  // COUNT pairs and time marks in the frames around the carry
+  carry_test.count_lo(carry - 2, 1);
+  carry_test.count_hi(carry - 2, 5);
+  uint64_t mark_before = carry_test.cycle_of(carry - 1, 0);
+  probe.mark_from = mark_before;
+  probe.mark_to = mark_before + 3;
+  carry_test.count_lo(carry - 1, 1);
+  model.time_mark_edge(mark_before);
+  carry_test.reach(carry_test.cycle_of(carry - 1, 6));
+  expect_eq(harness, read_in_frame(harness, model, kTmCountLo).value, uint32_t(model.time_mark().frame),
+            "TM_COUNT_LO of the mark in frame 2^32 - 1");
+  expect_eq(harness, model.time_mark().frame, carry - 1, "model's mark frame");
+
+  // The pair whose COUNT_LO came before the carry reads its COUNT_HI after it
+  carry_test.count_hi(carry, 1);
+  release_mark(harness, model);
+  uint64_t mark_after = carry_test.cycle_of(carry, 8);
+  probe.mark_from = mark_after;
+  probe.mark_to = mark_after + 3;
+  carry_test.count_lo(carry, 9);
+  model.time_mark_edge(mark_after);
+  carry_test.count_hi(carry + 1, 1);
+  expect_mark(harness, model, "for the mark in frame 2^32");
+  expect_eq(harness, model.time_mark().frame, carry, "model's mark frame");
+  release_mark(harness, model);
+  carry_test.count_lo(carry + 3, 1);
+  carry_test.count_hi(carry + 3, 5);
+
+  // Let channel B end its integration across the carry and the PPS pulse five more times
+  carry_test.reach(carry_test.cycle_of(dumps_b[1] + 500, 0));
+  apb.write(kPpsCtrl, uint32_t(pps_slot) << 8);
+  model.write_pps_enable(apb.result().done_cycle, false);
+  harness.settle_and_check();
+
+  // Records on both sides of the carry
+  expect_true(harness, has_dump(harness, ch_a, carry - 1), "channel A's dump record of frame 2^32 - 1");
+  expect_true(harness, has_dump(harness, ch_b, dumps_b[1]), "channel B's dump record spanning the carry");
+  expect_true(harness, has_dump(harness, ch_c, carry + 1000 + 900), "channel C's first dump record");
+  expect_true(harness, !harness.matched_dumps[ch_d].empty() && harness.matched_dumps[ch_d].front().count > carry,
+              "channel D's first dump record");
+  for (int ch : {ch_a, ch_b, ch_c, ch_d}) {
+    std::printf("channel %d: %zu dump records match, last at 0x%llx\n", ch, harness.matched_dumps[ch].size(),
+                harness.matched_dumps[ch].empty() ? 0ull : (unsigned long long)harness.matched_dumps[ch].back().count);
+  }
+  expect_eq(harness, harness.meas_matches, 1, "measurement records matching the model");
+  if (!harness.matched_meas.empty()) {
+    expect_eq(harness, harness.matched_meas.front().header.count, carry, "epoch of the measurement record");
+  }
+
+  // PPS against the model in every cycle
+  std::printf("PPS: %llu edges, first at cycle %llu, %llu high cycles, %llu cycles differ from the model\n",
+              (unsigned long long)probe.pps_rises, (unsigned long long)probe.first_rise,
+              (unsigned long long)probe.pps_high_cycles, (unsigned long long)probe.pps_mismatches);
+  expect_eq(harness, probe.first_rise, pps_edge, "first PPS edge, on frame 2^32 + 3");
+  expect_true(harness, probe.pps_rises >= 5, "five PPS edges past the carry");
+  if (probe.pps_mismatches) {
+    harness.log.error("pps_o differs from the model in %llu cycles, first at %llu",
+                      (unsigned long long)probe.pps_mismatches, (unsigned long long)probe.first_mismatch);
+  }
+  std::printf("carry: %d COUNT pairs, %llu dump records and %llu measurement records checked\n", carry_test.pairs(),
+              (unsigned long long)harness.dump_matches, (unsigned long long)harness.meas_matches);
+}
+
 }  // namespace
 
 void register_time_tests(std::vector<TestCase>& tests) {
   tests.push_back({"top_pps_mark", 400000, test_top_pps_mark, "PPS and time mark exact to the cycle against the model"});
   tests.push_back({"top_time_stop_phase", 200000, test_stop_phase,
                    "CTRL.ENABLE cleared at every cycle of a frame and set again"});
+  tests.push_back({"top_count_carry", 1000000, test_count_carry,
+                   "COUNT pairs, records, start, epoch, PPS and time marks across the carry into COUNT_HI"});
 }
