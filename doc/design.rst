@@ -154,6 +154,18 @@ cycles after the band-0 strobe and holds it for 12 cycles, with ``slot``
 counting 0 to 11 from that cycle. The lane reads the context of slot ``s``
 in the cycle where ``slot`` equals ``s``.
 
+The sample count is loaded with the ``CountStart`` parameter of ``olt_top``
+while the time base is stopped, and with the next count at the end of each
+frame. ``CountStart`` is 0 in a product build and serves only to place the
+carry into ``COUNT_HI`` within reach of a test (see Verification
+parameters in the interface specification). At 0 it leaves the ``olt_time`` netlist
+unchanged: ``make synth SYN_TOP=olt_time SYN_FILELIST=rtl/olt_time.f``
+writes the same netlist, byte for byte, with and without the parameter
+(8,093 cells and 1,388 flops). ``make top_count_carry``
+builds the harness with ``CountStart=64'hFFFF15A0`` (60,000 frames before
+the carry) in ``build/carry``, and the reference model takes the value from
+the build through the testbench's ``count_start_o``.
+
 Code SRAM ports
 ~~~~~~~~~~~~~~~
 

@@ -162,6 +162,33 @@ tracking channel in slot ``s`` in cycle ``t + 24 + s`` (``FrameLatency`` is
 Each band passes through its front end (``olt_dfe``) before the channels see
 it. The front end's arithmetic is given in `Front end`_.
 
+Verification parameters
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``olt_top`` has one parameter that exists only for verification. A product
+build leaves it at its default of 0, which the rest of this document
+assumes where it says that the count starts at zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Parameter
+     - Default
+     - Effect
+   * - ``CountStart``
+     - 0
+     - 64-bit sample count of frame 0. Every enable of the time base starts
+       the count at this value instead of zero, and the count reads this
+       value while the time base is stopped. Frame ``k`` of a run has the
+       count ``CountStart + k`` (modulo 2\ :sup:`64`), and every rule of
+       this document that names a sample count applies to that count.
+       It lets a test reach the carry of ``COUNT_LO`` into ``COUNT_HI``,
+       which otherwise takes 2\ :sup:`32` frames (about 107 s). An epoch or
+       PPS sequence enabled before frame 0 must then have its ``START`` at
+       or above ``CountStart``, because the block looks for that term
+       first.
+
 Tracking channels
 -----------------
 

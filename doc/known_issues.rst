@@ -179,17 +179,19 @@ Tests not run, failing or weak
      - Mutant 3 is caught only by the stress test's floor on published
        records, a throughput check rather than a data check.
    * - Time base carry
-     - No test runs 2\ :sup:`32` frames. The count starts at zero at every
-       enable and no register sets it, so a top-level test would have to
-       run 5.2 x 10\ :sup:`10` cycles to reach the carry, about 13 days at
-       the harness's best speed of 46,000 cycles per second. The carries of
-       the sample count, the ``COUNT_LO`` and ``COUNT_HI`` pair, the count
-       in the frame to the lanes and the time-mark capture are proved
-       without bound on ``olt_time`` alone (``make formal``, time base rows
-       of the formal proofs section of the design). The path from the frame
-       into dump and measurement records past 2\ :sup:`32` frames, and the
-       PPS and epoch comparisons there, are neither proved nor tested, and
-       those properties have no concurrent twin in the testbenches yet.
+     - ``top_count_carry`` reaches the carry into ``COUNT_HI`` on a harness
+       built with the verification parameter ``CountStart`` 60,000 frames
+       before it, and checks the ``COUNT_LO`` and ``COUNT_HI`` pairs, dump
+       and measurement records, a start at ``START_COUNT_HI`` 1, an epoch,
+       ``pps_o`` and time marks across it against the model. What remains:
+       no test runs a hand-off whose capture and start straddle the carry,
+       because a search with hand-off takes about 2 to 3 million cycles and
+       the acquisition bench has not been run at a ``CountStart`` above 0.
+       The carry of bits 63:32 into 2\ :sup:`64` is proved on ``olt_time``
+       alone and not tested. The test reaches its counts through the
+       parameter and never through 2\ :sup:`32` frames of operation, and
+       the time base properties have no concurrent twin in the testbenches
+       yet.
    * - Cold searches through the front end
      - The refinement keeps the strongest of the grid frequency and the half
        steps either side. At 40 dB-Hz noise moves the largest sum by about

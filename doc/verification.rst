@@ -150,6 +150,11 @@ Running
        (``REDUCED_PARAMS``) in ``build/reduced`` and runs ``top_track``,
        outside CI. ``SIM_PARAMS`` sets the parameters of any harness build.
        The model expects zero entries for the channels that the build lacks.
+   * - ``make top_count_carry SEED=1``
+     - Builds the harness with ``CountStart=64'hFFFF15A0`` (``CARRY_PARAMS``)
+       in ``build/carry`` and runs ``top_count_carry``. ``make test`` runs
+       it as a ``make`` row of the suite, so the second build is made only
+       when that row is selected.
    * - ``make test T=top_track SEED=3``
      - Runs one test with one seed, from either suite
    * - ``make sim``
@@ -1278,6 +1283,36 @@ the model, so a pass includes that comparison.
      - Known issue, seeds 1 and 2. ``pps_o`` matches the model in every
        cycle and every capture matches, but ``irq_o`` rises at ``k + 5``
        instead of ``k + 4`` for every slot.
+   * - ``top_count_carry``
+     - On the harness built with ``CountStart=64'hFFFF15A0``, 60,000 frames
+       before the carry into ``COUNT_HI`` (``make top_count_carry``):
+       ``COUNT_LO`` and ``COUNT_HI`` pairs in frames 2\ :sup:`32` - 2,
+       2\ :sup:`32` and 2\ :sup:`32` + 3, and a pair whose ``COUNT_LO``
+       is read in frame 2\ :sup:`32` - 1 and whose ``COUNT_HI`` is read in
+       frame 2\ :sup:`32` (it must read 0). A 1 ms channel whose
+       integration ends on frame 2\ :sup:`32` - 1 and one whose
+       integration runs from 2\ :sup:`32` - 34,999 to 2\ :sup:`32` +
+       4,999. A start at ``START_COUNT`` 2\ :sup:`32` + 1,000
+       (``START_COUNT_HI`` 1) whose ``GO`` comes before the carry, and a
+       ``GO`` without ``START_AT_COUNT`` taken at 2\ :sup:`32` - 92 whose
+       ``START_COUNT`` must read back 2\ :sup:`32` + 36. An epoch on frame
+       2\ :sup:`32` whose term the block finds from an ``EPOCH_START``
+       below the first count. A PPS whose first term, 2\ :sup:`32` + 3,
+       is found the same way, with ``pps_o`` compared with the model in
+       every cycle. Time marks in frames 2\ :sup:`32` - 1 and
+       2\ :sup:`32` with ``TM_COUNT_LO`` and ``TM_COUNT_HI``. Dump and
+       measurement records are compared with the model bit for bit. No
+       hand-off is run (see the known issues).
+     - CI
+     - Pass, seeds 1 and 2 (794,105 cycles each, 4.5 to 14 s of run time
+       on a shared machine). The second harness build in ``build/carry``
+       adds 317 s of wall time to ``make test`` (Verilator 6 s, C++
+       compile 309 s on two jobs, with other builds on the same cores),
+       about the time of the main harness build. As a deliberate test bug
+       on a copy of ``rtl``, a late check in ``olt_lane_start`` that takes
+       the upper halves of the start sample and the start lead as equal
+       fails the test: the start at ``START_COUNT_HI`` 1 is refused and
+       its dump record is missing.
    * - ``top_latency_def``
      - Worst latency of each batch of 96 merges, from the probe and the dump
        frame, equals ``LATENCY_MAX``

@@ -658,9 +658,10 @@ runs in the same call.
      - Reached at steps 6, 9, 5, 6, 10, 15 and 5
      - 112 s
      - ``formal``
-   * - ``tb_count_zero_a``, ``tb_count_step_a``, ``tb_count_hold_a``
+   * - ``tb_count_start_a``, ``tb_count_step_a``, ``tb_count_hold_a``
      - Time base
-     - The sample count is zero in the first frame after the enable, steps
+     - The sample count is ``CountStart`` (0 in the proof) in the first
+       frame after the enable, steps
        by exactly one (modulo 2\ :sup:`64`) into every later frame across
        every carry, and holds for the rest of the frame
      - bitwuzla
@@ -1214,7 +1215,8 @@ Not done
   had not finished on either size after several minutes when it was tried,
   and k-induction was not tried. The drain bound of the full queue has no
   proof (see the assumptions above).
-- The time base proof ends at the ports of ``olt_time``. That the channels
-  and the measurement latch carry the frame's count into dump and
-  measurement records is checked only by the tests, and the PPS and epoch
-  comparisons against the count are not proved.
+- The time base proof ends at the ports of ``olt_time`` and runs at
+  ``CountStart`` 0. That the channels and the measurement latch carry the
+  frame's count into dump and measurement records is checked only by the
+  tests (past 2\ :sup:`32` frames by ``top_count_carry``), and the PPS and
+  epoch comparisons against the count are not proved.
