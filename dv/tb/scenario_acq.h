@@ -71,7 +71,7 @@ class AcqBench {
   // Frames that reached the engine since frame 0 of the first run, and the first of the running time base
   uint64_t arrivals() const { return arrivals_; }
   uint64_t run_start() const { return run_starts_.back(); }
-  // Signal generator sample of a count of the running time base
+  // Sample count that the signal generator gives to a count of the running time base
   uint64_t sample_index(uint64_t count) const { return drawn_run_start_ + count; }
   uint32_t bin_step_word(const AcqSearch& search) const;
 
@@ -92,7 +92,7 @@ class AcqBench {
   uint64_t command_frame_ = 0;
 
   // Arrival numbers count the frames of every run of the time base in order. Captures, their gaps and the
-  // BOC step frame are placed by arrival, and each run's count starts at zero.
+  // BOC step frame are placed by arrival, and each run's count starts at the build's first count.
   uint64_t arrivals_ = 0;
   std::vector<uint64_t> run_starts_{0};
   uint64_t command_arrival_ = 0;

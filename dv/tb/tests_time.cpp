@@ -5,6 +5,7 @@
 #include <random>
 
 #include "regmap.h"
+#include "scenario_acq.h"
 #include "tests.h"
 
 using namespace regmap;
@@ -297,6 +298,33 @@ olt_model::Descriptor epoch_descriptor(Harness& harness, int prn, uint32_t rate,
   return desc;
 }
 
+// Search with hand-off for a 511-chip memory code at 10.23 Mcps: three bins of 1 kHz, 0.5 ms coherent and two
+// sums, and a 0.05 ms integration on the channel it loads
+AcqSearch carry_search(int slot) {
+  constexpr int kLength = 511;
+  constexpr double kRate = 10.23e6;
+  AcqSearch search;
+  olt_model::AcqConfig& config = search.config;
+  config.code_memory = true;
+  config.mem_slot = uint8_t(slot);
+  config.code_len = kLength;
+  config.shift = 1;
+  config.resample_rate = rate_word(2.0 * kRate / olt_model::kSampleRate);
+  config.num_bins = 3;
+  config.coh_len = 10;
+  config.ncoh = 2;
+  config.thresh = 2 << 4;
+  config.excl = 2;
+  config.handoff = true;
+  search.chip_rate = kRate;
+  search.bin_hz = 1000.0;
+  search.update.int_len = 1;
+  search.update.spacing = 2;
+  search.update.loop = default_loop_config();
+  search.update.loop.aid_ratio = 27230;
+  return search;
+}
+
 bool has_dump(Harness& harness, int c, uint64_t count) {
   for (const olt_model::DumpRecord& record : harness.matched_dumps[c]) {
     if (record.count == count) return true;
@@ -317,7 +345,26 @@ void test_count_carry(Harness& harness, const RunOptions& options) {
   }
   const uint64_t carry = kCarry;
   apb.write(kIrqEnable, kIrqTimeMark);
+
+  // Memory-code satellite for the search, whose hand-off goes to pool channel 17
+  olt_model::SatelliteConfig short_sat;
+  short_sat.id = 21;
+  short_sat.kind = olt_model::CodeKind::kMemory;
+  short_sat.code_len = 511;
+  short_sat.chip_rate = 10.23e6;
+  short_sat.memory_seed = 21;
+  short_sat.cn0_dbhz = 48.0;
+  short_sat.doppler_hz = 400.0;
+  short_sat.code_phase_chips = double(rng() % 511000) / 1000.0;
+  short_sat.carrier_phase_cycles = 0.3;
+  int sat_search = harness.generator.add_satellite(short_sat);
+  harness.load_memory_code(3, harness.generator.primary_code(sat_search));
+  AcqBench bench(harness, carry_search(3));
+  bench.write_capture_config();
+  const int ch_handoff = 17;
+
   harness.enable_time_base();
+  apb.write(kChPool, 1u << ch_handoff);
   olt_model::TimeBase model;
   model.set_count_start(first);
   model.set_frame0_cycle(harness.frame0_cycle());
@@ -355,6 +402,11 @@ void test_count_carry(Harness& harness, const RunOptions& options) {
   expect_true(harness, harness.go(ch_a), "channel A's go refused");
   harness.write_descriptor(ch_b, b);
   expect_true(harness, harness.go(ch_b), "channel B's go refused");
+
+  // Search whose capture comes before the carry and whose hand-off start comes after it. The search
+  // takes about 50,700 frames from the command to the hand-off computation.
+  carry_test.reach(carry_test.cycle_of(carry - 48000, 0));
+  bench.start(carry_search(3));
 
   // Channel C waits across the carry for a start sample with START_COUNT_HI = 1
   carry_test.reach(carry_test.cycle_of(carry - 3000, 0));
@@ -420,8 +472,18 @@ void test_count_carry(Harness& harness, const RunOptions& options) {
   carry_test.count_lo(carry + 3, 1);
   carry_test.count_hi(carry + 3, 5);
 
-  // Let channel B end its integration across the carry and the PPS pulse five more times
-  carry_test.reach(carry_test.cycle_of(dumps_b[1] + 500, 0));
+  // Hand-off, then let channel B end its integration across the carry and the PPS pulse five more times
+  AcqOutcome outcome = bench.wait(1000000);
+  bench.check(outcome);
+  expect_eq(harness, outcome.channel, ch_handoff, "HO_CHANNEL");
+  const olt_model::Descriptor& handoff = outcome.descriptor;
+  uint64_t handoff_start = handoff.start.start_count;
+  std::printf("hand-off: capture 0x%llx, start 0x%llx, %llu frames apart\n",
+              (unsigned long long)outcome.model.capture_count, (unsigned long long)handoff_start,
+              (unsigned long long)(handoff_start - outcome.model.capture_count));
+  expect_true(harness, outcome.model_valid && outcome.model.capture_count < carry && handoff_start >= carry,
+              "hand-off capture before the carry and start after it");
+  carry_test.reach(carry_test.cycle_of(std::max(dumps_b[1], handoff_start + 3 * 2000) + 500, 0));
   apb.write(kPpsCtrl, uint32_t(pps_slot) << 8);
   model.write_pps_enable(apb.result().done_cycle, false);
   harness.settle_and_check();
@@ -432,7 +494,8 @@ void test_count_carry(Harness& harness, const RunOptions& options) {
   expect_true(harness, has_dump(harness, ch_c, carry + 1000 + 900), "channel C's first dump record");
   expect_true(harness, !harness.matched_dumps[ch_d].empty() && harness.matched_dumps[ch_d].front().count > carry,
               "channel D's first dump record");
-  for (int ch : {ch_a, ch_b, ch_c, ch_d}) {
+  expect_true(harness, harness.matched_dumps[ch_handoff].size() >= 2, "two dump records of the hand-off channel");
+  for (int ch : {ch_a, ch_b, ch_c, ch_d, ch_handoff}) {
     std::printf("channel %d: %zu dump records match, last at 0x%llx\n", ch, harness.matched_dumps[ch].size(),
                 harness.matched_dumps[ch].empty() ? 0ull : (unsigned long long)harness.matched_dumps[ch].back().count);
   }
@@ -461,6 +524,6 @@ void register_time_tests(std::vector<TestCase>& tests) {
   tests.push_back({"top_pps_mark", 400000, test_top_pps_mark, "PPS and time mark exact to the cycle against the model"});
   tests.push_back({"top_time_stop_phase", 200000, test_stop_phase,
                    "CTRL.ENABLE cleared at every cycle of a frame and set again"});
-  tests.push_back({"top_count_carry", 1000000, test_count_carry,
-                   "COUNT pairs, records, start, epoch, PPS and time marks across the carry into COUNT_HI"});
+  tests.push_back({"top_count_carry", 1200000, test_count_carry,
+                   "COUNT pairs, records, starts, hand-off, epoch, PPS and time marks across the carry into COUNT_HI"});
 }
