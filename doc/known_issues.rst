@@ -182,16 +182,14 @@ Tests not run, failing or weak
      - ``top_count_carry`` reaches the carry into ``COUNT_HI`` on a harness
        built with the verification parameter ``CountStart`` 60,000 frames
        before it, and checks the ``COUNT_LO`` and ``COUNT_HI`` pairs, dump
-       and measurement records, a start at ``START_COUNT_HI`` 1, an epoch,
-       ``pps_o`` and time marks across it against the model. What remains:
-       no test runs a hand-off whose capture and start straddle the carry,
-       because a search with hand-off takes about 2 to 3 million cycles and
-       the acquisition bench has not been run at a ``CountStart`` above 0.
-       The carry of bits 63:32 into 2\ :sup:`64` is proved on ``olt_time``
-       alone and not tested. The test reaches its counts through the
-       parameter and never through 2\ :sup:`32` frames of operation, and
-       the time base properties have no concurrent twin in the testbenches
-       yet.
+       and measurement records, starts, a hand-off, an epoch, ``pps_o`` and
+       time marks across it against the model. What remains: the test
+       reaches its counts through the parameter and never through
+       2\ :sup:`32` frames of operation. The wrap of the count at
+       2\ :sup:`64` is proved on ``olt_time`` alone and not tested. Of the
+       other tests only ``top_count_carry`` runs at a ``CountStart`` above
+       0. The time base properties have no concurrent twin in the
+       testbenches yet.
    * - Cold searches through the front end
      - The refinement keeps the strongest of the grid frequency and the half
        steps either side. At 40 dB-Hz noise moves the largest sum by about

@@ -1300,15 +1300,18 @@ the model, so a pass includes that comparison.
        below the first count. A PPS whose first term, 2\ :sup:`32` + 3,
        is found the same way, with ``pps_o`` compared with the model in
        every cycle. Time marks in frames 2\ :sup:`32` - 1 and
-       2\ :sup:`32` with ``TM_COUNT_LO`` and ``TM_COUNT_HI``. Dump and
-       measurement records are compared with the model bit for bit. No
-       hand-off is run (see the known issues).
+       2\ :sup:`32` with ``TM_COUNT_LO`` and ``TM_COUNT_HI``. A search of a
+       511-chip memory code whose capture starts at 2\ :sup:`32` - 46,013
+       and whose hand-off to pool channel 17 starts at 2\ :sup:`32` +
+       6,793, with the descriptor compared word for word. Dump and
+       measurement records are compared with the model bit for bit.
      - CI
-     - Pass, seeds 1 and 2 (794,105 cycles each, 4.5 to 14 s of run time
-       on a shared machine). The second harness build in ``build/carry``
-       adds 317 s of wall time to ``make test`` (Verilator 6 s, C++
-       compile 309 s on two jobs, with other builds on the same cores),
-       about the time of the main harness build. As a deliberate test bug
+     - Pass, seeds 1 and 2 (887,693 cycles each, 13.5 and 14.2 s of run
+       time on two cores shared with other jobs, 8 dump records and one
+       measurement record). The second harness build in ``build/carry``
+       adds 142 s to 317 s of wall time to ``make test`` (of 317 s,
+       Verilator took 6 s and the C++ compile 309 s on two jobs, with
+       other builds on the same cores). As a deliberate test bug
        on a copy of ``rtl``, a late check in ``olt_lane_start`` that takes
        the upper halves of the start sample and the start lead as equal
        fails the test: the start at ``START_COUNT_HI`` 1 is refused and
