@@ -136,7 +136,8 @@ Tests not run, failing or weak
        a quarter to the CI time, and ``acq_cold`` alone would keep one CI
        worker busy for more than 20 minutes. Seed 1 of
        ``top_jammer_band1`` (about 4.4 million cycles) was moved there as
-       well to shorten CI, and its seed 2 still runs in CI. On the present
+       well to shorten CI, and its seed 2 still runs in CI. ``top_count_carry``
+       is there because it needs a second harness build of several minutes. On the present
        RTL, one ``make test_long TEST_JOBS=4`` run on a loaded machine
        passed ``acq_cold`` (2,037 s), ``top_int_change_ca``, ``top_20ms``
        and ``top_meas_hold``. Its three jammer runs (``top_jammer_cn0``
@@ -177,14 +178,17 @@ Tests not run, failing or weak
        others, including the error, reset and 96-channel tests, draw the
        readies whatever the valid.
    * - Time base carry
-     - No test runs 2\ :sup:`32` frames. The carries of the sample count, the
-       ``COUNT_LO`` and ``COUNT_HI`` pair, the count in the frame to the
-       lanes and the time-mark capture are proved without bound on
-       ``olt_time`` alone (``make formal``, time base rows of the formal
-       proofs section of the design). The path from the frame into dump and
-       measurement records past 2\ :sup:`32` frames, and the PPS and epoch
-       comparisons there, are not proved, and those properties have no
-       concurrent twin in the testbenches.
+     - ``top_count_carry`` reaches the carry into ``COUNT_HI`` on a harness
+       built with the verification parameter ``CountStart`` 60,000 frames
+       before it, and checks the ``COUNT_LO`` and ``COUNT_HI`` pairs, dump
+       and measurement records, starts, a hand-off, an epoch, ``pps_o`` and
+       time marks across it against the model. What remains: the test
+       reaches its counts through the parameter and never through
+       2\ :sup:`32` frames of operation. The wrap of the count at
+       2\ :sup:`64` is proved on ``olt_time`` alone and not tested. Of the
+       other tests only ``top_count_carry`` runs at a ``CountStart`` above
+       0. The time base properties have no concurrent twin in the
+       testbenches.
    * - Cold searches through the front end
      - The refinement keeps the strongest of the grid frequency and the half
        steps either side. At 40 dB-Hz noise moves the largest sum by about

@@ -199,6 +199,11 @@ Running
        (``REDUCED_PARAMS``) in ``build/reduced`` and runs ``top_track``,
        outside CI. ``SIM_PARAMS`` sets the parameters of any harness build.
        The model expects zero entries for the channels that the build lacks.
+   * - ``make top_count_carry SEED=1``
+     - Builds the harness with ``CountStart=64'hFFFF15A0`` (``CARRY_PARAMS``)
+       in ``build/carry`` and runs ``top_count_carry``. ``make test_long``
+       runs it as a ``make`` row of its suite, so the second build, which
+       takes several minutes, stays out of CI.
    * - ``make test T=top_track SEED=3``
      - Runs one test with one seed, from either suite
    * - ``make sim``
@@ -1350,6 +1355,39 @@ these runs is compared with the model, so a pass includes that comparison.
      - Pass, seeds 1 and 2 (3,360 cycles with seed 1). ``pps_o`` matches
        the model in every cycle, every capture matches, and ``irq_o`` rises
        at ``k + 5`` in every slot.
+   * - ``top_count_carry``
+     - On the harness built with ``CountStart=64'hFFFF15A0``, 60,000 frames
+       before the carry into ``COUNT_HI`` (``make top_count_carry``):
+       ``COUNT_LO`` and ``COUNT_HI`` pairs in frames 2\ :sup:`32` - 2,
+       2\ :sup:`32` and 2\ :sup:`32` + 3, and a pair whose ``COUNT_LO``
+       is read in frame 2\ :sup:`32` - 1 and whose ``COUNT_HI`` is read in
+       frame 2\ :sup:`32` (it must read 0). A 1 ms channel whose
+       integration ends on frame 2\ :sup:`32` - 1 and one whose
+       integration runs from 2\ :sup:`32` - 34,999 to 2\ :sup:`32` +
+       4,999. A start at ``START_COUNT`` 2\ :sup:`32` + 1,000
+       (``START_COUNT_HI`` 1) whose ``GO`` comes before the carry, and a
+       ``GO`` without ``START_AT_COUNT`` taken at 2\ :sup:`32` - 92 whose
+       ``START_COUNT`` must read back 2\ :sup:`32` + 36. An epoch on frame
+       2\ :sup:`32` whose term the block finds from an ``EPOCH_START``
+       below the first count. A PPS whose first term, 2\ :sup:`32` + 3,
+       is found the same way, with ``pps_o`` compared with the model in
+       every cycle. Time marks in frames 2\ :sup:`32` - 1 and
+       2\ :sup:`32` with ``TM_COUNT_LO`` and ``TM_COUNT_HI``. A search of a
+       511-chip memory code whose capture starts at 2\ :sup:`32` - 46,013
+       and whose hand-off to pool channel 17 starts at 2\ :sup:`32` +
+       6,793, with the descriptor compared word for word. Dump and
+       measurement records are compared with the model bit for bit.
+     - Long
+     - Pass, seeds 1 and 2 (887,693 cycles each, 13.5 and 14.2 s of run
+       time on two cores shared with other jobs, 8 dump records and one
+       measurement record). The second harness build in ``build/carry``
+       adds 142 s to 317 s of wall time to ``make test_long`` (of 317 s,
+       Verilator took 6 s and the C++ compile 309 s on two jobs, with
+       other builds on the same cores). As a deliberate test bug
+       on a copy of ``rtl``, a late check in ``olt_lane_start`` that takes
+       the upper halves of the start sample and the start lead as equal
+       fails the test: the start at ``START_COUNT_HI`` 1 is refused and
+       its dump record is missing.
    * - ``top_latency_def``
      - Worst latency of each batch of 96 merges, from the probe and the dump
        frame, equals ``LATENCY_MAX``
