@@ -126,6 +126,15 @@ Tests not run, failing or weak
 
    * - Item
      - Reason
+   * - ``acq_peak_test``
+     - Fails on the present RTL and carries the known-issue flag in the CI
+       suite. On a tie at the maximum the refinement keeps the cell that
+       drains first instead of the lowest phase (``tie_streams``), and a
+       drain still in flight after the acquisition soft reset completes the
+       refinement and changes ``PEAK0_FREQ`` and ``PEAK0_MAG``
+       (``srst_drain``). Both break the interface specification
+       (acquisition sections Refinement, and Commands, errors and timing). The cases are in the
+       verification document, Acquisition unit bench.
    * - Long tests outside CI
      - ``make test_long`` holds ``top_20ms`` and ``top_meas_hold`` (about 9.7
        million cycles each, one 20 ms integration and an epoch held across

@@ -1841,8 +1841,9 @@ the same targets.
 Status
 ------
 
-No test in ``dv/tests/suite.txt`` carries the known-issue flag, so every
-run of the suite must pass for CI to pass. The last CI run of the present
+Only ``acq_peak_test`` in ``dv/tests/suite.txt`` carries the known-issue
+flag (see Acquisition unit bench), so every other run of the suite must
+pass for CI to pass. The last CI run of the present
 sources passed, and so did all 113 runs in the 49-minute ``.ci/run`` on the
 present RTL (see CI time). The figures in a row of the test plan come from
 the run that the row names. The tests of ``make test_long`` passed in one
@@ -1899,6 +1900,11 @@ Failures found against the design are listed below.
      - A start refused as short without ``START_AT_COUNT`` left
        ``START_COUNT`` unwritten. Fixed: the write-back no longer depends on
        the refusal.
+   * - ``acq_peak_test``
+     - On a tie at the maximum the refinement keeps the cell that drained
+       first, not the lowest phase, and a drain still in flight after the
+       acquisition soft reset completes the refinement and changes
+       ``PEAK0_FREQ`` and ``PEAK0_MAG``. Open.
 
 Code SRAM lane load
 -------------------
@@ -1942,6 +1948,97 @@ load itself. The bound therefore applies from the offer, and the time that a
 request waits behind the other slots of its lane is ``olt_ctx``'s, which
 the top-level tests with all 96 channels on memory codes check through the
 late-word assertions.
+
+Acquisition unit bench
+----------------------
+
+The acquisition unit bench (``dv/unit/acq``, unit testbench section of the
+acquisition design) also runs ``make acq_peak_test``, which checks the
+peak logic where the grid alone cannot show its rules: tied maxima, and a
+soft reset while a drain is still on its way to ``olt_peak``. The cases run
+on the CI bench of 1,024 cells, and ``make acq_peak_test_cells64`` runs
+them on the 64-cell array outside CI, with the phases scaled to its
+16-cell streams.
+
+The ties are made with the correlation sums, not by driving the peak
+logic. Each tie case uses a memory code that repeats every ``P``
+half-chips, where ``P`` divides ``2L``, so the replica at phase ``p + P``
+equals the replica at ``p`` and every cell's sum ``N`` equals that of the
+cell ``P`` further on, in every bin, for any samples. The maximum of the
+grid and of each refinement frequency is therefore tied exactly. The
+resampler runs at one frame per output sample (``RESAMPLE_RATE``
+0xFFFFFFFF) and the signal at one half-chip per frame, so a search's
+capture count fixes where the signal's phase falls. Because the capture
+times do not depend on the samples, the case first runs the same script on
+an empty sample file, takes the first capture's count, and then places the
+code so that the lowest tied phase lands on the planned cell. Each search
+integrates one code period at 70 dB-Hz, and a first search with the signal
+in the grid bin checks the peak list, while a second search with
+``BIN_CENTRE`` half a bin step lower checks the refinement, whose ``u0 + 1``
+then wins. The model gives every expected value. The case also checks on the
+model that the maximum is tied as planned and that peak 0 is the lowest
+tied phase, because otherwise it would prove nothing.
+
+For the soft reset, the wrapper brings out the drain port and the result
+port of ``olt_peak``, with the result in the register layout. The harness
+waits for a given grid or refinement drain to reach the peak logic and
+takes the soft reset together with a given drain index, at which point it
+prints the result port. The model of the soft reset (``soft_reset`` in
+``acq_model.py``) keeps the configuration and every result and clears
+``BUSY``, so the result registers read after the reset must equal the
+values printed at the reset, ``DETECT`` and ``RUN`` must equal the result
+port's, and every result register and ``SEARCH_CYCLES`` must read the same
+2,000 cycles later. The resets fall at the first and last drain index and
+at the index of the signal's cell, and in the refinement drain of
+``u0 + 1`` also one index before and after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 12 28
+
+   * - Test
+     - What it checks
+     - Suite
+     - Status
+   * - ``tie_streams``
+     - A 384-chip code that repeats every 384 half-chips (24 at 64 cells),
+       one bin, one code period per dwell. The maximum is tied at phases 192
+       (stream 0, drain cycle 192) and 576 (stream 2, drain cycle 64), at 64
+       cells among others at 12, 36 and 60 of the same pass. Peak list
+       with the signal in the grid bin, and refinement with it half a bin
+       step higher, against the model, so peak 0 must be phase 192 (12)
+       both times
+     - CI, known issue
+     - Fails on the present RTL. The grid search matches the model. In the
+       refinement search ``PEAK0_POS`` reads phase 576, ``u`` +1 and the
+       right magnitude (2,037), where the model has phase 192. At 64 cells
+       it reads 36 for 12. Both are the tied cell that drains first.
+   * - ``tie_within``
+     - A 512-chip code that repeats every 128 half-chips (8 at 64 cells),
+       so two tied cells in every stream and four tied cells in one drain
+       cycle. Peak list and refinement against the model as above, peak 0
+       at the lowest phase 64 (4)
+     - CI, known issue
+     - Passes on the present RTL, at both cell counts
+   * - ``srst_drain``
+     - A 384-chip code with no repeat whose refinement wins at ``u0 + 1``.
+       A full search against the model, then nine searches each ended by a
+       soft reset: three in the grid drain, one in the refinement drain of
+       ``u0 - 1`` and five in that of ``u0 + 1``. Registers after each reset
+       against the model of the reset and 2,000 cycles later. A last search
+       against the model
+     - CI, known issue
+     - Fails on the present RTL. After a reset taken with index 0 of the
+       ``u0 + 1`` drain, ``PEAK0_FREQ`` changes from 0 to 1 and
+       ``PEAK0_MAG`` from 1,068 to 2,112, so the drain that was still in
+       flight completed the refinement. The reset at the signal's cell
+       (index 192) fails alike, and at 64 cells the resets at index 0 and
+       11 do. The other seven resets and both full searches pass.
+
+``make test T=acq_peak_test SEED=1`` took between 3.5 s and 8.4 s of wall
+time in three runs with the bench already built (2.7 s to 3.1 s of CPU
+time), under ``taskset -c 0,1`` on a loaded machine. The cases share the
+bench of ``acq_test``, so they add no build to CI.
 
 Acquisition at the top level
 ----------------------------

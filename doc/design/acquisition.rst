@@ -544,6 +544,9 @@ runs at the top-level rate of 12 cycles per frame.
        frequency within 250 Hz in at least 19
      - ``make acq_trials``
 
+``make acq_peak_test`` runs the peak tie and soft-reset cases on the same
+bench (verification document, Acquisition unit bench).
+
 The harness can stop the frames after a given capture of the search and
 send them again with the count restarted at zero, on the same sample
 stream, as the time base does when it is disabled and enabled. The

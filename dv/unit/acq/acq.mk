@@ -1,4 +1,4 @@
-# Acquisition unit testbench: acq_test, acq_speed, acq_trials
+# Acquisition unit testbench: acq_test, acq_peak_test, acq_speed, acq_trials
 
 ACQ_BUILD := $(BUILD)/acq
 ACQ_BENCH := $(ACQ_BUILD)/obj/Vtb_acq
@@ -9,11 +9,14 @@ ACQ_TB := dv/unit/acq/tb_acq.sv dv/unit/acq/tb_acq.cpp
 
 acq_bench: $(ACQ_BENCH)
 
+# acq_test and acq_peak_test can start together on two test workers, so the build holds a lock and
+# the second one builds only what the first left out of date
 $(ACQ_BENCH): rtl/olt_acq.f $(ACQ_RTL) $(ACQ_TB)
 	@mkdir -p $(ACQ_BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 -O2 --assert -Wno-fatal -Wno-lint \
+	flock $(ACQ_BUILD)/.build.lock sh -c '[ -x $@ ] && [ -z "$$(find $^ -newer $@)" ] || \
+	  $(VERILATOR) --cc --exe --build -j 2 -O2 --assert -Wno-fatal -Wno-lint \
 	  -CFLAGS "-O2 -std=c++17" -Mdir $(ACQ_BUILD)/obj -f rtl/olt_acq.f \
-	  $(ACQ_TB) --top-module tb_acq -o Vtb_acq
+	  $(ACQ_TB) --top-module tb_acq -o Vtb_acq'
 
 # The mutant runner sets ACQ_ARGS=--stop-on-error
 ACQ_ARGS ?=
@@ -37,6 +40,14 @@ $(ACQ_SMALL_BENCH): rtl/olt_acq.f $(ACQ_RTL) $(ACQ_TB)
 acq_test_cells64: $(ACQ_SMALL_BENCH)
 	python3 dv/unit/acq/acq_run.py test --cells 64 --only "$(ACQ_SMALL_TESTS)" --bench $(ACQ_SMALL_BENCH) \
 	  --workdir $(ACQ_SMALL_BUILD)/test
+
+# Peak ties and soft resets inside the drains, on both cell counts
+.PHONY: acq_peak_test acq_peak_test_cells64
+acq_peak_test: $(ACQ_BENCH)
+	python3 dv/unit/acq/acq_run.py peak --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/peak $(ACQ_ARGS)
+
+acq_peak_test_cells64: $(ACQ_SMALL_BENCH)
+	python3 dv/unit/acq/acq_run.py peak --cells 64 --bench $(ACQ_SMALL_BENCH) --workdir $(ACQ_SMALL_BUILD)/peak
 
 acq_speed: $(ACQ_BENCH)
 	python3 dv/unit/acq/acq_run.py speed --bench $(ACQ_BENCH) --workdir $(ACQ_BUILD)/speed

@@ -276,3 +276,25 @@ def handoff_phase(two_l, code_len, p, frac, cap_count, start_count, code_rate):
     back = (two_l - p) % two_l
     x = back * (1 << 31) + (frac >> 1) + ((start_count - cap_count) % TWO32) * code_rate
     return (x >> 32) % code_len, x & 0xFFFFFFFF
+
+
+def soft_reset(registers):
+    """Registers after the acquisition soft reset: configuration and results kept, BUSY clear."""
+    after = dict(registers)
+    if 0x570 in after:
+        after[0x570] &= ~1
+    return after
+
+
+def repeated_code(chips_per_period, repeats, seed):
+    """A random code of repeats equal periods, whose replica repeats every 2 x chips_per_period
+    half-chips."""
+    rng = np.random.default_rng(seed)
+    return np.tile(rng.integers(0, 2, chips_per_period, dtype=np.int64), repeats)
+
+
+def drain_order(phase, cells):
+    """Drain cycle and stream of a cell within its pass."""
+    stream_len = cells // 4
+    c = phase % cells
+    return c % stream_len, c // stream_len

@@ -744,6 +744,230 @@ def test_frame_12(binary, workdir):
     return chk.failures
 
 
+# Exact ties, made by a memory code that repeats every period half-chips, so that every cell's sum
+# equals that of the cell one period on. One sample per frame keeps the capture short, and the
+# signal is strong because each search integrates a single code period.
+TIE_SIGNAL_WORD = 3 << 23
+TIE_RATE = 0xFFFFFFFF
+
+
+def tie_geometry(name):
+    """Code length, tie period and wanted phase of the lowest tied cell, scaled to the cells.
+
+    tie_streams ties a cell of stream 0 with one of stream 2 that drains earlier, tie_within ties
+    two cells of every stream, and the code of srst_drain does not repeat."""
+    if name == "tie_streams":
+        return 768, 3 * CELLS // 8, 3 * CELLS // 16
+    if name == "tie_within":
+        return 1024, CELLS // 8, CELLS // 16
+    return 768, 768, 3 * CELLS // 16
+
+
+def tie_search(name, workdir):
+    two_l, period, target = tie_geometry(name)
+    chips = model.repeated_code(period // 2, two_l // period, 31 + period)
+    lfsr, _ = model.glonass_code()
+    # Set the rates after construction, because one half-chip per frame has no 32-bit rate word
+    search = Search(name, workdir, two_l // 2, lfsr, chips, CA_RATE, 1, 1, 1, code_src=1,
+                    mem_slot=7, ho_en=False)
+    search.chip_rate = model.FS / 2
+    search.resample = TIE_RATE
+    search.shift = 1
+    search.bin_step = (1 << 32) // two_l
+    search.bin_centre = TIE_SIGNAL_WORD
+    codemem = os.path.join(workdir, f"{name}.mem")
+    write_code_memory(codemem, chips, 7)
+    return search, codemem, period, target
+
+
+def tie_code_phase(search, binary, codemem, target):
+    """Code phase in chips that puts the signal at phase target of the search's first capture.
+
+    The capture times do not depend on the samples, so a run on an empty file finds the first
+    capture, and the half-chip index wraps every 2L frames at one frame per output sample."""
+    path = os.path.join(search.workdir, f"{search.name}_empty.bin")
+    np.zeros(2, dtype=np.int8).tofile(path)
+    rc, log = run_bench(binary, search, path, search.writes() + ["start", "wait_done"], 400_000,
+                        codemem)
+    _, captures, _, _, _ = parse(log)
+    if rc != 0 or not captures:
+        return None
+    count = captures[0][0]
+    return ((-(target + count)) % search.two_l) / 2
+
+
+def make_tie_signal(search, code_phase, samples):
+    path = os.path.join(search.workdir, f"{search.name}.bin")
+    doppler = TIE_SIGNAL_WORD / model.TWO32 * model.FS
+    print(f"[{search.name}] generating {samples} samples, code phase {code_phase} chips", flush=True)
+    model.make_signal(path, samples, search.chips, model.FS / 2, code_phase, doppler, 70.0, 41,
+                      carrier_hz=float("inf"))
+    return path
+
+
+def tied_cells(search, capture, count, frac, u):
+    """Cells of the pass of the largest sum that share the largest sum, at frequency index u."""
+    period_len = search.coh_len * search.two_l
+    snap = capture.snapshot(count, frac, (20480 // period_len) * period_len)
+    total = model.dwell([snap], u, dict(bin_centre=search.bin_centre, bin_step=search.bin_step),
+                        model.replica(search.chips, False), period_len, search.ncoh)
+    lo = (int(np.argmax(total)) // CELLS) * CELLS
+    segment = total[lo:min(lo + CELLS, search.two_l)]
+    return [lo + int(c) for c in np.flatnonzero(segment == segment.max())]
+
+
+def describe(phases):
+    return ", ".join("{} (stream {}, cycle {})".format(p, *model.drain_order(p, CELLS)[::-1])
+                     for p in phases)
+
+
+def check_tie_shape(chk, name, ties, what):
+    """The case proves its rule only when the model's maximum is tied as planned."""
+    streams = [model.drain_order(p, CELLS)[1] for p in ties]
+    first = min(ties, key=lambda p: model.drain_order(p, CELLS))
+    chk.check(len(ties) >= 2, f"{what} tied at {describe(ties)}")
+    if name == "tie_streams":
+        chk.check(len(set(streams)) >= 2 and first != min(ties),
+                  f"{what}: lowest phase {min(ties)} drains after phase {first} of another stream")
+    else:
+        chk.check(len(streams) > len(set(streams)),
+                  f"{what}: two tied cells in one stream")
+
+
+def test_tie(binary, workdir, name):
+    """Tied maxima in the peak list (signal in the grid bin) and in the refinement (signal half a
+    bin above it)."""
+    chk = Checker(name)
+    search, codemem, period, target = tie_search(name, workdir)
+    code_phase = tie_code_phase(search, binary, codemem, target)
+    if code_phase is None:
+        chk.check(False, "calibration run took a capture")
+        return chk.failures
+    path = make_tie_signal(search, code_phase, 120_000)
+    centres = [TIE_SIGNAL_WORD, TIE_SIGNAL_WORD - search.bin_step // 2]
+    lines = search.writes() + ["start", "wait_done"] + [f"r {a:x}" for a in RESULT_REGS] + \
+        [f"w {BASE + 0x24:x} {centres[1]:x}", "start", "wait_done"] + \
+        [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 400_000, codemem)
+    chk.check(rc == 0, f"bench exit {rc}")
+    segments = log.split("start cycle=")[1:]
+    if rc != 0 or len(segments) != 2:
+        print(log[-2000:])
+        chk.check(False, f"two searches ran ({len(segments)})")
+        return chk.failures
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    for run, (centre, segment) in enumerate(zip(centres, segments)):
+        search.bin_centre = centre
+        what = "grid" if run == 0 else "refinement"
+        regs, captures, handoff, _, lead = parse(segment)
+        if len(captures) != 1:
+            chk.check(False, f"{what} search took one capture ({len(captures)})")
+            continue
+        count, frac = captures[0]
+        ties = tied_cells(search, capture, count, frac, run)
+        check_tie_shape(chk, name, ties, f"{what} search maximum")
+        peaks = check_search(chk, search, capture, regs, captures, handoff, lead, -1)
+        if peaks is None:
+            continue
+        if run == 0:
+            chk.check(peaks[0]["phase"] == min(ties) and peaks[0]["freq"] == 0,
+                      f"model peak 0 is the lowest tied phase {min(ties)} of the grid")
+        else:
+            chk.check(peaks[0]["phase"] == min(ties) and peaks[0]["freq"] == 1,
+                      f"model peak 0 is refined to the lowest tied phase {min(ties)} at u = +1")
+    os.remove(path)
+    return chk.failures
+
+
+def test_tie_streams(binary, workdir):
+    return test_tie(binary, workdir, "tie_streams")
+
+
+def test_tie_within(binary, workdir):
+    return test_tie(binary, workdir, "tie_within")
+
+
+def srst_points(peak):
+    """Soft reset points: drain kind, drain number and the drain index taken with the reset,
+    around the drain cycle of the signal's cell."""
+    last = CELLS // 4 - 1
+    cycle, _ = model.drain_order(peak, CELLS)
+    return [("grid", 0, 0), ("grid", 0, cycle), ("grid", 0, last), ("refine", 0, cycle),
+            ("refine", 1, 0), ("refine", 1, cycle - 1), ("refine", 1, cycle),
+            ("refine", 1, cycle + 1), ("refine", 1, last)]
+
+
+def test_srst_drain(binary, workdir):
+    """Soft resets inside the grid and refinement drains keep the result registers."""
+    chk = Checker("srst_drain")
+    search, codemem, period, target = tie_search("srst_drain", workdir)
+    search.bin_centre = TIE_SIGNAL_WORD - search.bin_step // 2
+    code_phase = tie_code_phase(search, binary, codemem, target)
+    if code_phase is None:
+        chk.check(False, "calibration run took a capture")
+        return chk.failures
+    path = make_tie_signal(search, code_phase, 400_000)
+    points = srst_points(target)
+    reads = [f"r {a:x}" for a in RESULT_REGS]
+    lines = search.writes() + ["start", "wait_done"] + reads
+    for kind, number, offset in points:
+        lines += ["start", f"srst_drain {kind} {number} {offset}"] + reads + ["run 2000"] + reads
+    lines += ["start", "wait_done"] + reads
+    rc, log = run_bench(binary, search, path, lines, 1_000_000, codemem)
+    chk.check(rc == 0, f"bench exit {rc}")
+    segments = log.split("start cycle=")[1:]
+    if rc != 0 or len(segments) != len(points) + 2:
+        print(log[-2000:])
+        chk.check(False, f"{len(points) + 2} searches ran ({len(segments)})")
+        return chk.failures
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+
+    # Search before the resets, whose refinement must move peak 0 for the resets to show anything
+    regs, captures, handoff, _, lead = parse(segments[0])
+    peaks = check_search(chk, search, capture, regs, captures, handoff, lead, -1)
+    if peaks is not None:
+        chk.check(peaks[0]["phase"] == target and peaks[0]["freq"] == 1,
+                  f"model peak 0 at phase {target} refined to u = +1")
+
+    # Each reset: the drain in flight, then the registers against the model of the reset
+    for (kind, number, offset), segment in zip(points, segments[1:-1]):
+        label = f"{kind} drain {number} index {offset}"
+        taken = re.search(r"srst drain kind=\w+ number=\d+ offset=\d+ cycle=\d+ valid=(\d) "
+                          r"index=(\d+)", segment)
+        before = {int(m.group(1), 16): int(m.group(2), 16)
+                  for m in re.finditer(r"before 0x([0-9a-f]+) = 0x([0-9a-f]+)", segment)}
+        flags = re.search(r"before detect=(\d) run=(\d)", segment)
+        values = [(int(m.group(1), 16), int(m.group(2), 16))
+                  for m in re.finditer(r"reg 0x([0-9a-f]+) = 0x([0-9a-f]+)", segment)]
+        done = re.search(r"srst done busy=(\d)", segment)
+        if not taken or not flags or not done or len(values) != 2 * len(RESULT_REGS):
+            chk.check(False, f"{label}: reset taken and registers read twice")
+            continue
+        chk.check(taken.group(1) == "1" and int(taken.group(2)) == offset,
+                  f"{label}: reset taken with drain index {taken.group(2)} in flight")
+        after = dict(values[:len(RESULT_REGS)])
+        later = dict(values[len(RESULT_REGS):])
+        expected = model.soft_reset(before)
+        chk.check(done.group(1) == "0" and not after[0x570] & 1,
+                  f"{label}: BUSY clear after the reset (status 0x{after[0x570]:x})")
+        changed = [f"0x{a:x} 0x{expected[a]:x} -> 0x{after[a]:x}" for a in sorted(expected)
+                   if after[a] != expected[a]]
+        chk.check(not changed, f"{label}: results as before the reset"
+                  + (f" ({', '.join(changed)})" if changed else ""))
+        status_flags = ((after[0x570] >> 4) & 1, (after[0x570] >> 7) & 1)
+        chk.check(status_flags == (int(flags.group(1)), int(flags.group(2))),
+                  f"{label}: DETECT and RUN {status_flags} as before the reset")
+        moved = [f"0x{a:x}" for a in RESULT_REGS if later[a] != after[a]]
+        chk.check(not moved, f"{label}: registers unchanged 2,000 cycles later"
+                  + (f" ({', '.join(moved)})" if moved else ""))
+
+    # Search after the resets
+    regs, captures, handoff, _, lead = parse(segments[-1])
+    check_search(chk, search, capture, regs, captures, handoff, lead, -1)
+    os.remove(path)
+    return chk.failures
+
+
 def check_quiet(chk, log):
     # The peak and snapshot clocks stop between searches
     quiet = re.search(r"quiet cycles=(\d+) peak_edges=(\d+) snapshot_edges=(\d+) "
@@ -777,7 +1001,7 @@ def trial(binary, workdir, seed, keep=False):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("mode", choices=["test", "speed", "trials"])
+    parser.add_argument("mode", choices=["test", "peak", "speed", "trials"])
     parser.add_argument("--bench", required=True)
     parser.add_argument("--workdir", required=True)
     parser.add_argument("--trials", type=int, default=20)
@@ -793,11 +1017,20 @@ def main():
         print(f"FAIL: bench {args.bench} is missing")
         return 1
 
-    if args.mode == "test":
+    if args.mode in ("test", "peak"):
         tests = dict(refused=test_refused, code_511=test_511, soft_reset=test_srst,
                      boc=test_boc, dwell_3ms_x4=test_multi, far_bins=test_far_bins,
                      frame_12=test_frame_12, dwell_restart=test_restart,
                      start_stopped=test_start_stopped, busy_writes=test_busy_writes)
+        title = "acq_test"
+        if args.mode == "peak":
+            title = "acq_peak_test"
+            tests = dict(tie_streams=test_tie_streams, tie_within=test_tie_within,
+                         srst_drain=test_srst_drain)
+        unknown = set(args.only.split()) - set(tests)
+        if unknown:
+            print(f"FAIL: no {title} case {' '.join(sorted(unknown))}")
+            return 1
         failures = 0
         for name, func in tests.items():
             if args.only and name not in args.only.split():
@@ -805,9 +1038,9 @@ def main():
             print(f"== {name}", flush=True)
             failures += func(args.bench, args.workdir)
             if failures and args.stop_on_error:
-                print(f"acq_test: stopped after {name}", flush=True)
+                print(f"{title}: stopped after {name}", flush=True)
                 break
-        print(f"acq_test: {failures} failure(s)")
+        print(f"{title}: {failures} failure(s)")
         return 1 if failures else 0
 
     if args.mode == "speed":

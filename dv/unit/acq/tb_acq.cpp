@@ -145,6 +145,9 @@ class Bench {
       ++captures_;
       if (first_capture_cycle_ == 0) first_capture_cycle_ = cycle_;
     }
+    if (top_->drain_valid_o && top_->drain_index_o == 0) {
+      ++(top_->drain_refine_o ? refine_drains_ : grid_drains_);
+    }
     if (top_->array_clock_en_o) ++array_clock_cycles_;
     if (top_->done_o) done_seen_ = true;
     if (top_->handoff_fail_o) handoff_fail_seen_ = true;
@@ -168,6 +171,37 @@ class Bench {
     }
     std::printf("error: register access timed out at 0x%x\n", address);
     std::exit(2);
+  }
+
+  // Pulse the acquisition soft reset and wait for it to end
+  void SoftReset() {
+    uint64_t answered = handoffs_answered_;
+    top_->srst_req_i = 1;
+    Tick();
+    top_->srst_req_i = 0;
+    int guard = 0;
+    do {
+      Tick();
+    } while (top_->srst_busy_o && ++guard < 100000);
+    std::printf("srst done busy=%u cycle=%llu code_reads=%zu code_req=%u handoff=%u "
+                "handoffs_answered=%llu\n",
+                top_->srst_busy_o, static_cast<unsigned long long>(cycle_), code_queue_.size(),
+                top_->code_req_valid_o, top_->ho_valid_o,
+                static_cast<unsigned long long>(handoffs_answered_ - answered));
+  }
+
+  // Print the peak logic's result in the register layout
+  void PrintResult(const char* label) {
+    std::printf("%s 0x574 = 0x%08x\n", label, top_->result_floor_o);
+    std::printf("%s 0x578 = 0x%08x\n", label, static_cast<uint32_t>(top_->result_count_o));
+    std::printf("%s 0x57c = 0x%08x\n", label, static_cast<uint32_t>(top_->result_count_o >> 32));
+    std::printf("%s 0x580 = 0x%08x\n", label, top_->result_frac_o);
+    for (int k = 0; k < 4; ++k) {
+      std::printf("%s 0x%03x = 0x%08x\n", label, 0x590 + 0x10 * k, top_->result_pos_o[k]);
+      std::printf("%s 0x%03x = 0x%08x\n", label, 0x594 + 0x10 * k, top_->result_freq_o[k]);
+      std::printf("%s 0x%03x = 0x%08x\n", label, 0x598 + 0x10 * k, top_->result_mag_o[k]);
+    }
+    std::printf("%s detect=%u run=%u\n", label, top_->result_detect_o, top_->result_run_o);
   }
 
   int RunScript(const std::string& path, uint64_t max_cycles) {
@@ -204,6 +238,8 @@ class Bench {
         done_seen_ = false;
         array_clock_cycles_ = 0;
         captures_ = 0;
+        grid_drains_ = 0;
+        refine_drains_ = 0;
         bool error = false;
         Access(true, 0x500, 1, &error);
         start_cycle_ = cycle_;
@@ -250,6 +286,33 @@ class Bench {
         std::printf("quiet cycles=%llu peak_edges=%u snapshot_edges=%u total_peak=%u total_snapshot=%u\n",
                     static_cast<unsigned long long>(count), top_->peak_edges_o - peak_edges,
                     top_->snap_edges_o - snap_edges, top_->peak_edges_o, top_->snap_edges_o);
+      } else if (op == "srst_drain") {
+        // Wait for the given grid or refinement drain to reach the peak logic, then take the reset
+        // together with the given drain index
+        std::string kind;
+        uint64_t number = 0;
+        uint64_t offset = 0;
+        words >> kind >> number >> offset;
+        bool refine = kind == "refine";
+        if (!refine && kind != "grid") {
+          std::printf("error: srst_drain takes grid or refine, not %s\n", kind.c_str());
+          return 2;
+        }
+        while ((refine ? refine_drains_ : grid_drains_) <= number) {
+          if (cycle_ >= max_cycles || done_seen_) {
+            std::printf("FAIL: watchdog, no %s drain %llu for the soft reset\n", kind.c_str(),
+                        static_cast<unsigned long long>(number));
+            return 1;
+          }
+          Tick();
+        }
+        for (uint64_t i = 0; i < offset; ++i) Tick();
+        std::printf("srst drain kind=%s number=%llu offset=%llu cycle=%llu valid=%u index=%u\n",
+                    kind.c_str(), static_cast<unsigned long long>(number),
+                    static_cast<unsigned long long>(offset), static_cast<unsigned long long>(cycle_),
+                    top_->drain_valid_o, top_->drain_index_o);
+        PrintResult("before");
+        SoftReset();
       } else if (op == "srst" || op == "srst_code" || op == "srst_handoff") {
         // Wait for a code read or a hand-off in flight when asked
         bool code = op == "srst_code";
@@ -265,19 +328,7 @@ class Bench {
         std::printf("srst request cycle=%llu code_reads=%zu code_req=%u handoff=%d\n",
                     static_cast<unsigned long long>(cycle_), code_queue_.size(),
                     top_->code_req_valid_o, handoff_presented_ ? 1 : 0);
-        uint64_t answered = handoffs_answered_;
-        top_->srst_req_i = 1;
-        Tick();
-        top_->srst_req_i = 0;
-        int guard = 0;
-        do {
-          Tick();
-        } while (top_->srst_busy_o && ++guard < 100000);
-        std::printf("srst done busy=%u cycle=%llu code_reads=%zu code_req=%u handoff=%u "
-                    "handoffs_answered=%llu\n",
-                    top_->srst_busy_o, static_cast<unsigned long long>(cycle_),
-                    code_queue_.size(), top_->code_req_valid_o, top_->ho_valid_o,
-                    static_cast<unsigned long long>(handoffs_answered_ - answered));
+        SoftReset();
       } else if (op == "wait_done") {
         while (!done_seen_ && cycle_ < max_cycles) Tick();
         Tick();
@@ -318,6 +369,8 @@ class Bench {
   uint32_t frame_cycles_ = 1;
   uint64_t handoffs_answered_ = 0;
   uint64_t array_clock_cycles_ = 0;
+  uint64_t grid_drains_ = 0;
+  uint64_t refine_drains_ = 0;
   bool handoff_presented_ = false;
   uint64_t cycle_ = 0;
   uint64_t start_cycle_ = 0;

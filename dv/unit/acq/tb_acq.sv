@@ -61,7 +61,22 @@ module tb_acq
     output logic [ FracWidth-1:0] cap_frac_o,
     output logic                  array_clock_en_o,
     output logic [          31:0] peak_edges_o,
-    output logic [          31:0] snap_edges_o
+    output logic [          31:0] snap_edges_o,
+
+    // Drain into the peak logic
+    output logic                  drain_valid_o,
+    output logic [          31:0] drain_index_o,
+    output logic                  drain_refine_o,
+
+    // Peak logic result in the register layout
+    output logic [  NumPeaks-1:0][31:0] result_pos_o,
+    output logic [  NumPeaks-1:0][31:0] result_freq_o,
+    output logic [  NumPeaks-1:0][31:0] result_mag_o,
+    output logic [            31:0]     result_floor_o,
+    output logic [  CountWidth-1:0]     result_count_o,
+    output logic [   FracWidth-1:0]     result_frac_o,
+    output logic                        result_detect_o,
+    output logic                        result_run_o
 );
 
   olt_frame_t frame;
@@ -159,5 +174,30 @@ module tb_acq
 
   assign peak_edges_o = peak_edges_q;
   assign snap_edges_o = snap_edges_q;
+
+  // Probe the drain at the peak logic's port
+  assign drain_valid_o = u_acq.u_peak.drain_i.valid;
+  assign drain_index_o = 32'(u_acq.u_peak.drain_i.index);
+  assign drain_refine_o = u_acq.u_peak.drain_i.tag.refine;
+
+  // Probe the result at the peak logic's port, as the registers show it
+  olt_acq_result_t result;
+
+  assign result = u_acq.u_peak.result_o;
+
+  for (genvar k = 0; k < NumPeaks; k++) begin : g_result
+    olt_acq_peak_t peak;
+
+    assign peak = result.peak[k];
+    assign result_pos_o[k] = peak.valid ? {9'd0, peak.bin, 1'b0, peak.phase} : '0;
+    assign result_freq_o[k] = peak.valid ? 32'(peak.freq) : '0;
+    assign result_mag_o[k] = peak.valid ? 32'(peak.mag) : '0;
+  end
+
+  assign result_floor_o = result.floor_value;
+  assign result_count_o = result.cap_count;
+  assign result_frac_o = result.cap_frac;
+  assign result_detect_o = result.detect;
+  assign result_run_o = result.run;
 
 endmodule
