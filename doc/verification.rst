@@ -1843,8 +1843,8 @@ Status
 
 Only ``acq_peak_test`` in ``dv/tests/suite.txt`` carries the known-issue
 flag (see Acquisition unit bench), so every other run of the suite must
-pass for CI to pass. The last CI run of the present
-sources passed, and so did all 113 runs in the 49-minute ``.ci/run`` on the
+pass for CI to pass. The last CI run, made before ``acq_peak_test`` was
+added, passed, and so did all 113 runs in the 49-minute ``.ci/run`` on the
 present RTL (see CI time). The figures in a row of the test plan come from
 the run that the row names. The tests of ``make test_long`` passed in one
 ``make test_long TEST_JOBS=4`` run on the present RTL, the three jammer
