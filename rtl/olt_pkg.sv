@@ -387,6 +387,25 @@ package olt_pkg;
     logic [CountWidth-1:0] count;
   } olt_merge_probe_t;
 
+  // Carrier table, twice the cosine and sine at (octant + 0.5) x 45 degrees
+  function automatic logic signed [2:0] carrier_cos(logic [2:0] octant);
+    unique case (octant)
+      3'd0, 3'd7: return 3'sd2;
+      3'd1, 3'd6: return 3'sd1;
+      3'd2, 3'd5: return -3'sd1;
+      default: return -3'sd2;
+    endcase
+  endfunction
+
+  function automatic logic signed [2:0] carrier_sin(logic [2:0] octant);
+    unique case (octant)
+      3'd0, 3'd3: return 3'sd1;
+      3'd1, 3'd2: return 3'sd2;
+      3'd4, 3'd7: return -3'sd1;
+      default: return -3'sd2;
+    endcase
+  endfunction
+
   // UPD_CTRL rules: INT_LEN 1 to 20, SPACING 1 to 40 and CODE_MS x INT_LEN at most 20 ms. A
   // table of the longest INT_LEN for each CODE_MS keeps a multiplier off the APB write path.
   function automatic logic upd_ctrl_allowed(logic [EpochWidth-1:0] code_ms,

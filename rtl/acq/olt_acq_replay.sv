@@ -19,25 +19,6 @@ module olt_acq_replay
   typedef olt_acq_types#(Cells)::issue_t issue_t;
   typedef olt_acq_types#(Cells)::item_t item_t;
 
-  // Carrier table, twice cos and sin of (p + 0.5) x 45 degrees
-  function automatic logic signed [2:0] table_cos(input logic [2:0] p);
-    case (p)
-      3'd0, 3'd7: return 3'sd2;
-      3'd1, 3'd6: return 3'sd1;
-      3'd2, 3'd5: return -3'sd1;
-      default: return -3'sd2;
-    endcase
-  endfunction
-
-  function automatic logic signed [2:0] table_sin(input logic [2:0] p);
-    case (p)
-      3'd1, 3'd2: return 3'sd2;
-      3'd0, 3'd3: return 3'sd1;
-      3'd4, 3'd7: return -3'sd1;
-      default: return -3'sd2;
-    endcase
-  endfunction
-
   // Stages A, M and R: read request registered, snapshot read, read word registered
   issue_t a_q;
   issue_t m_q;
@@ -66,8 +47,8 @@ module olt_acq_replay
   assign b_byte = rd_data_i[8*r_q.select+:8];
   assign b_i = b_byte[3:0];
   assign b_q = b_byte[7:4];
-  assign b_cos = table_cos(r_q.phase);
-  assign b_sin = table_sin(r_q.phase);
+  assign b_cos = carrier_cos(r_q.phase);
+  assign b_sin = carrier_sin(r_q.phase);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -41,25 +41,6 @@ module olt_acqbuf
 
   `include "olt_assert.svh"
 
-  // Carrier table, twice cos and sin of (p + 0.5) x 45 degrees
-  function automatic logic signed [2:0] table_cos(input logic [2:0] p);
-    case (p)
-      3'd0, 3'd7: return 3'sd2;
-      3'd1, 3'd6: return 3'sd1;
-      3'd2, 3'd5: return -3'sd1;
-      default: return -3'sd2;
-    endcase
-  endfunction
-
-  function automatic logic signed [2:0] table_sin(input logic [2:0] p);
-    case (p)
-      3'd1, 3'd2: return 3'sd2;
-      3'd0, 3'd3: return 3'sd1;
-      3'd4, 3'd7: return -3'sd1;
-      default: return -3'sd2;
-    endcase
-  endfunction
-
   logic take;
   logic unused_epoch;
 
@@ -145,8 +126,8 @@ module olt_acqbuf
 
   assign sample_i  = frame_i.band[band_i].i;
   assign sample_q  = frame_i.band[band_i].q;
-  assign cos_value = table_cos(theta_q[PhaseWidth-1-:3]);
-  assign sin_value = table_sin(theta_q[PhaseWidth-1-:3]);
+  assign cos_value = carrier_cos(theta_q[PhaseWidth-1-:3]);
+  assign sin_value = carrier_sin(theta_q[PhaseWidth-1-:3]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

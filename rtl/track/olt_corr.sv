@@ -34,25 +34,6 @@ module olt_corr
 
   typedef logic signed [MixWidth-1:0] mix_t;
 
-  // Twice the cosine and sine of the octant centre
-  function automatic logic signed [2:0] octant_cos(logic [2:0] octant);
-    unique case (octant)
-      3'd0, 3'd7: return 3'sd2;
-      3'd1, 3'd6: return 3'sd1;
-      3'd2, 3'd5: return -3'sd1;
-      default: return -3'sd2;
-    endcase
-  endfunction
-
-  function automatic logic signed [2:0] octant_sin(logic [2:0] octant);
-    unique case (octant)
-      3'd0, 3'd3: return 3'sd1;
-      3'd1, 3'd2: return 3'sd2;
-      3'd4, 3'd7: return -3'sd1;
-      default: return -3'sd2;
-    endcase
-  endfunction
-
   // Add one wiped sample with saturation
   function automatic logic [AccWidth:0] accumulate(logic signed [AccWidth-1:0] acc, mix_t value,
                                                    logic negate);
@@ -74,8 +55,8 @@ module olt_corr
   mix_t mix_i;
   mix_t mix_q;
 
-  assign cos_level = octant_cos(s1_phase_i[PhaseWidth-1-:3]);
-  assign sin_level = octant_sin(s1_phase_i[PhaseWidth-1-:3]);
+  assign cos_level = carrier_cos(s1_phase_i[PhaseWidth-1-:3]);
+  assign sin_level = carrier_sin(s1_phase_i[PhaseWidth-1-:3]);
   assign mix_i = MixWidth'(s1_sample_i.i * cos_level) + MixWidth'(s1_sample_i.q * sin_level);
   assign mix_q = MixWidth'(s1_sample_i.q * cos_level) - MixWidth'(s1_sample_i.i * sin_level);
 
