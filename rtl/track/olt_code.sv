@@ -82,15 +82,6 @@ module olt_code
     olt_need_t need;
   } gen_state_t;
 
-  // Signal fields of the fetch stage
-  typedef struct packed {
-    olt_code_src_e code_src;
-    logic [MemSlotWidth-1:0] mem_slot;
-    logic [SecSlotWidth-1:0] sec_slot;
-    logic [ChipWidth-1:0] code_len;
-    logic [SecLenWidth-1:0] sec_len;
-  } fetch_cfg_t;
-
   // LFSR step and output
   function automatic logic [LfsrWidth-1:0] lfsr_step(
       logic [LfsrWidth-1:0] state, logic [LfsrWidth-1:0] taps, logic [StagesWidth-1:0] stages);
@@ -365,7 +356,7 @@ module olt_code
   logic [1:0][LfsrWidth-1:0] s4_lfsr_q;
   logic [HistoryLength-1:0] s4_history_q;
   olt_need_t s4_need_q;
-  fetch_cfg_t s4_cfg_q;
+  olt_fetch_cfg_t s4_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

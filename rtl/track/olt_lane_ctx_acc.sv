@@ -55,11 +55,7 @@ module olt_lane_ctx_acc
 
   // Generator fields of the signal configuration
   typedef struct packed {
-    olt_code_src_e code_src;
-    logic [MemSlotWidth-1:0] mem_slot;
-    logic [SecSlotWidth-1:0] sec_slot;
-    logic [ChipWidth-1:0] code_len;
-    logic [SecLenWidth-1:0] sec_len;
+    olt_fetch_cfg_t fetch;
     olt_lfsr_def_t [1:0] lfsr;
   } gen_t;
 
@@ -196,11 +192,11 @@ module olt_lane_ctx_acc
 
   always_comb begin
     s3_gen_o = '0;
-    s3_gen_o.code_src = ctx_gen.code_src;
-    s3_gen_o.mem_slot = ctx_gen.mem_slot;
-    s3_gen_o.sec_slot = ctx_gen.sec_slot;
-    s3_gen_o.code_len = ctx_gen.code_len;
-    s3_gen_o.sec_len = ctx_gen.sec_len;
+    s3_gen_o.code_src = ctx_gen.fetch.code_src;
+    s3_gen_o.mem_slot = ctx_gen.fetch.mem_slot;
+    s3_gen_o.sec_slot = ctx_gen.fetch.sec_slot;
+    s3_gen_o.code_len = ctx_gen.fetch.code_len;
+    s3_gen_o.sec_len = ctx_gen.fetch.sec_len;
     s3_gen_o.lfsr = ctx_gen.lfsr;
   end
 

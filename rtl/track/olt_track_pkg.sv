@@ -112,6 +112,15 @@ package olt_track_pkg;
     logic [ChipWidth-1:0]   reset_chip;
   } olt_lfsr_def_t;
 
+  // Code source fields that the word fetch uses
+  typedef struct packed {
+    olt_code_src_e code_src;
+    logic [MemSlotWidth-1:0] mem_slot;
+    logic [SecSlotWidth-1:0] sec_slot;
+    logic [ChipWidth-1:0] code_len;
+    logic [SecLenWidth-1:0] sec_len;
+  } olt_fetch_cfg_t;
+
   // Start group fields used while running
   typedef struct packed {
     logic band;
