@@ -296,3 +296,46 @@ Tests not run, failing or weak
        enable. The argument is checked by the bit-exact comparisons of
        ``dfe_test`` (the ``notch`` case disables section 1 for 25 samples
        and enables it again) and of the notch and jammer tests.
+
+Design weaknesses
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Reason
+   * - Reset release across partitions
+     - One synchronizer flop in ``olt_time`` drives the asynchronous reset
+       of every flop of the block. Each layout times its own ``rst_ni`` as
+       an input with a third of the cycle, so the release from that flop
+       through the reset tree into the 19 partitions is never timed as one
+       path. The chip's integration must time the recovery and removal of
+       that tree, or a release flop per partition would have to be added.
+   * - Acquisition LFSR stages
+     - The interface gives 1 to 14 stages, and a search is not refused for
+       0 or 15. The acquisition generator (``olt_acq_pkg``) and the tracking
+       generator (``olt_code``) treat those two values differently, so a
+       hand-off with them would not track what was found. Firmware must
+       write 1 to 14.
+   * - Unused flush inputs
+     - ``olt_lock_cn0``, ``olt_loop_disc`` and ``olt_loop_filter`` have a
+       ``flush_i`` input that ``olt_loop`` ties low. The input and the logic
+       behind it stay in their partition layouts.
+   * - Assertions not written
+     - No assertion checks that a PPS or epoch term falls on ``START + m x
+       PERIOD`` (``olt_time_seq``), that the CORDIC answers every C/N0
+       ratio request of ``olt_lock_cn0`` (the engine's schedule check leaves
+       that user out), or that the address, write flag and data of a time
+       base register request stay stable while it waits (``csr_stable_a``
+       checks the valid only).
+   * - Repeated code
+     - ``olt_lfsr_cfg_t`` repeats the fields of ``olt_lfsr_def_t`` with a
+       state added, ``olt_loop_state_t`` repeats the fields of
+       ``olt_lock_state_t``, ``olt_armed_t`` the first eight fields of
+       ``olt_update_grp_t``, and the acquisition package has its own LFSR
+       step and output functions beside those of ``olt_code``. The stage
+       valid shift register is written in each of the three loop
+       partitions. Folding these changes the netlists of partitions that
+       have signed off, so each fold needs an equivalence proof.
