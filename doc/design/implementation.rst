@@ -1270,6 +1270,15 @@ out again on the present RTL with the entries of the table in force.
      - 115.85 (4.25 to 124.45)
      - 22 min, 5.4 GB, 3
      - pass
+   * - ``olt_lock_cn0``
+     - 25,344 (0 macros), 50 %
+     - 0, 25,309 / 0
+     - +345.84 / +585.23
+     - +49.38 / +12.99
+     - 258.65 (6.58 to 271.05)
+     - 141.80 (6.58 to 156.31)
+     - 21 min, 8.8 GB, 6
+     - pass
    * - ``olt_loop_filter``
      - 22,525 (0 macros), 50 %
      - 0, 22,617 / 0
@@ -1283,8 +1292,22 @@ out again on the present RTL with the entries of the table in force.
 ``olt_regs`` and ``olt_acqbuf`` pass with the layouts described below,
 whose RTL has not changed since, and ``olt_dma`` passes on the present RTL
 (`Partition layouts`_). ``olt_ctx_shared`` and ``olt_loop_engine`` missed
-after two attempts, and ``olt_lock_cn0`` and ``olt_peak`` have not been
-laid out.
+after two attempts.
+
+``olt_lock_cn0`` passed in its second attempt (``make pnr
+PNR_UNITS=olt_lock_cn0 PNR_OUT=build/pnr PNR_CORES=6``, alone). Its first
+(three threads, beside ``olt_time``) routed 25,384 nets with no DRC
+violation and missed setup at WC by 27.97 ps on 36 endpoints, all bits of
+``cordic_req_o``: the request's valid was an 18-bit compare of the ratio
+operands in the request cycle, and it also zeroed the other 42 bits of the
+request. The ratio is now classified a stage earlier and the request leaves
+the unit from flops, with the same cycle and value at the port, and the
+second attempt met setup at WC by +345.84 ps. Two of its 8,210 clock
+sinks have no timed path, so they are not in its insertion delays. The
+first attempt's figures were 25,413 instances at 50 %, hold +49.55 and
++13.23 ps, insertion 259.00 ps (5.67 to 272.61) at WC and 141.87 ps (5.67
+to 154.09) at BC, 35 minutes and 8.3 GB. The minimum of both is the clock
+gate's own pin.
 
 Partition layouts
 ^^^^^^^^^^^^^^^^^
