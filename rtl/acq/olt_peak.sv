@@ -152,7 +152,7 @@ module olt_peak
   assign drain_live = drain_q.valid && !clear_i && !discard_q;
 
   for (genvar s = 0; s < NumDrains; s++) begin : g_cand
-    assign cand[s].phase = {drain_q.tag.pass, 2'(s), drain_q.index};
+    assign cand[s].phase = {drain_q.tag.pass, StreamWidth'(s), drain_q.index};
     assign cand[s].bin = drain_q.tag.bin;
     assign cand[s].freq = drain_q.tag.freq;
     assign cand[s].mag = drain_q.value[s];
@@ -375,9 +375,10 @@ module olt_peak
   logic [NcohWidth+3:0] mag_scaled;
 
   assign sum_total = {sum_hi_q, sum_lo_q};
-  assign merge_cand = lane_list[merge_index_q[EntryWidth+:StreamWidth]][merge_index_q[EntryWidth-1:0]];
-  assign merge_valid = (state_q == PkMerge) && !merge_index_q[MergeIndexWidth-1] && !(|lane_busy) &&
-      !drain_q.valid && merge_cand.valid;
+  assign merge_cand = lane_list[merge_index_q[EntryWidth+:StreamWidth]]
+      [merge_index_q[EntryWidth-1:0]];
+  assign merge_valid = (state_q == PkMerge) && !merge_index_q[MergeIndexWidth-1] &&
+      !(|lane_busy) && !drain_q.valid && merge_cand.valid;
 
   // Register the merge candidate, because the 16-way select and the list compare do not fit
   // one cycle
@@ -583,8 +584,8 @@ module olt_peak
 `endif
 
   `OLT_ASSERT_NEVER(merge_unsettled_a,
-                    (state_q == PkMerge) && (merge_index_q == MergeIndexWidth'(MergeEnd)) && merge_busy, clk_i,
-                    rst_ni)
+                    (state_q == PkMerge) && (merge_index_q == MergeIndexWidth'(MergeEnd)) &&
+                    merge_busy, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(cmd_while_busy_a, (cmd_i != PeakNone) && (state_q != PkIdle), clk_i, rst_ni)
   `OLT_ASSERT_NEVER(recip_too_wide_a, div_done && (recip_quotient[RecipShift:32] != '0), clk_i,
                     rst_ni)

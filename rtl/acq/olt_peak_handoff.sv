@@ -180,7 +180,8 @@ module olt_peak_handoff
 
       // Samples from the capture to the start, in 16-bit halves
       HoCount: begin
-        {elapsed_borrow_q, elapsed_q[15:0]} <= {1'b0, start_count_q[15:0]} - {1'b0, cap_low_q[15:0]};
+        {elapsed_borrow_q, elapsed_q[15:0]} <= {1'b0, start_count_q[15:0]} -
+            {1'b0, cap_low_q[15:0]};
         back_phase_q <= (phase_q == '0) ? '0 : two_l - (HalfChipWidth + 1)'(phase_q);
       end
 
@@ -391,7 +392,8 @@ module olt_peak_handoff
   assign channel_o = channel_q;
   assign busy_o = (state_q != HoIdle);
 
-  assign unused_fields = ^{cfg_i, code_low_q[0], carr_low_q[0], cap_count_i[CountWidth-1:32], cap_frac_q[0], div_quotient};
+  assign unused_fields = ^{cfg_i, code_low_q[0], carr_low_q[0], cap_count_i[CountWidth-1:32],
+      cap_frac_q[0], div_quotient};
 
   `OLT_ASSERT_STABLE_VALID(request_stable_a, req_o.valid, rsp_i.done, req_o.desc, clk_i, rst_ni)
   `OLT_ASSERT_NEVER(response_unexpected_a, rsp_i.done && !req_valid_q, clk_i, rst_ni)
