@@ -319,6 +319,12 @@ Design weaknesses
        generator (``olt_code``) treat those two values differently, so a
        hand-off with them would not track what was found. Firmware must
        write 1 to 14.
+   * - Hand-off during the acquisition soft reset
+     - A hand-off that the channels answer while the soft reset waits for
+       it loads its channel and clears its ``CH_POOL`` bit without setting
+       ``HO_DONE``, ``HO_OK`` or ``HO_CHANNEL``, so firmware finds the
+       channel only through ``CH_POOL`` (acquisition interface, soft reset).
+       No test checks the status after such a reset.
    * - Unused flush inputs
      - ``olt_lock_cn0``, ``olt_loop_disc`` and ``olt_loop_filter`` have a
        ``flush_i`` input that ``olt_loop`` ties low. The input and the logic

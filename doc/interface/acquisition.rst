@@ -331,7 +331,12 @@ registers held when ``CMD.START`` completed. A write of ``ACQ_CMD`` with
 The acquisition soft reset abandons the search, waits for an outstanding
 code SRAM read and a hand-off already presented to the channels, and
 returns the engine to idle. It clears ``BUSY`` and leaves the
-configuration and result registers as they were.
+configuration and result registers as they were. A hand-off that the
+channels answer during the reset still loads its channel and clears its
+``CH_POOL`` bit, but it is not reported: ``HO_DONE``, ``HO_OK``,
+``HO_CHANNEL`` and ``IRQ_STATUS.HANDOFF_FAIL`` keep their values. After a
+soft reset that may have met a hand-off, read ``CH_POOL`` to find a channel
+that was started.
 
 ``SEARCH_CYCLES`` counts the cycles from the first replayed sample to the
 end of the search, excluding the time spent waiting for captures. A full
