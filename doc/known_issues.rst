@@ -18,7 +18,7 @@ Missed targets and sizes
    * - Layout
      - ``make pnr`` lays out the block as the 19 partitions of the README,
        each below the specification's limit of 40,000 cells in the flow's
-       synthesis. 13 of them pass sign-off (``doc/design/implementation.rst``,
+       synthesis. 16 of them pass sign-off (``doc/design/implementation.rst``,
        section Sign-off of the partitions). The misses and gaps:
 
        * ``olt_loop_engine`` missed after two attempts. The second routed
@@ -38,12 +38,11 @@ Missed targets and sizes
          violations and had 6,736 at half of the second when the machine's
          memory killed it at 13.5 GB. Its macro pins still face the die
          edge.
-       * ``olt_lock_cn0`` and ``olt_peak`` have not been laid out.
-       * ``olt_time``'s layout was made before its last read data change.
-         Timed against the present port table with ``make pnr_retime`` it
-         fails by 112.10 ps at WC, so it needs a new layout. The other
-         routed layouts that ``make pnr_retime`` timed against the table
-         pass, ``olt_acq_control`` by only +2.61 ps at WC.
+       * Of the routed layouts made before the port table, those that
+         ``make pnr_retime`` timed against it pass, ``olt_acq_control`` by
+         only +2.61 ps at WC. ``olt_regs``, ``olt_dfe``, ``olt_codemem``,
+         ``olt_acqbuf``, the two context banks, ``olt_cordic`` and
+         ``olt_loop_disc`` have not been timed against it.
        * The repair sees one corner's port latency at both corners, and
          sign-off takes the mean insertion delay without the spread of the
          tree.

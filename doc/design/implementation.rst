@@ -438,8 +438,12 @@ The -252.2 ps above came from the earlier flow, which built the multiplier's
 meets timing too: ``olt_peak`` alone (``make synth SYN_TOP=olt_peak
 SYN_FILELIST=rtl/olt_acq.f``) gave +499.5 ps into its ``product_q`` with the
 previous RTL and no multiplier path among the 100 worst (down to +577.0 ps)
-with the present one. The worst path of ``olt_peak`` alone is the port path
-from ``cfg_i`` into ``cell_count``, at +134.0 and +62.2 ps in the two runs.
+with the present one. The worst path of ``olt_peak`` alone was then the port
+path from ``cfg_i`` into ``cell_count``, at +134.0 and +62.2 ps in the two
+runs. ``olt_peak`` now registers the bin count, the exclusion and the code
+length before its arithmetic, and ``make synth SYN_TOP=olt_peak
+SYN_FILELIST=rtl/olt_acq.f SYN_PARAMS=Cells=64`` gives 31,515 cells and
++533.8 ps, with its worst path inside the multiplier.
 
 ``olt_ctx_csr`` now registers the decoded channel, lane, slot, word and
 write refusal of a descriptor access in its first cycle, so the shadow, the
@@ -1279,6 +1283,15 @@ out again on the present RTL with the entries of the table in force.
      - 141.80 (6.58 to 156.31)
      - 21 min, 8.8 GB, 6
      - pass
+   * - ``olt_peak``
+     - 43,487 (0 macros), 44 %
+     - 0, 44,076 / 0
+     - +233.47 / +519.83
+     - +40.04 / +15.90
+     - 320.10 (66.24 to 340.54)
+     - 178.54 (38.96 to 186.99)
+     - 40 min, 13.5 GB, 6
+     - pass
    * - ``olt_loop_filter``
      - 22,525 (0 macros), 50 %
      - 0, 22,617 / 0
@@ -1292,7 +1305,20 @@ out again on the present RTL with the entries of the table in force.
 ``olt_regs`` and ``olt_acqbuf`` pass with the layouts described below,
 whose RTL has not changed since, and ``olt_dma`` passes on the present RTL
 (`Partition layouts`_). ``olt_ctx_shared`` and ``olt_loop_engine`` missed
-after two attempts.
+after two attempts. ``olt_peak`` passed in its first attempt (``make pnr
+PNR_UNITS=olt_peak PNR_OUT=build/pnr PNR_CORES=6``, alone), 38,443 cells
+in the flow's synthesis against the limit of 40,000. Its tree has 4,739
+sinks, and the clock gate's own pin is also measured, so its figures count
+4,740.
+
+Since these layouts, the 8-phase carrier table of ``olt_acq_replay``,
+``olt_acqbuf`` and ``olt_corr`` and the code fetch fields of ``olt_code`` and
+``olt_lane_ctx_acc`` were each written once in a package. Yosys
+``equiv_make``, ``equiv_simple`` and ``equiv_induct`` proved every changed
+module and the partitions ``olt_acqbuf``, ``olt_acq_feed``,
+``olt_lane_core``, ``olt_lane_ctx_acc``, ``olt_lane_ctx_dyn`` and
+``olt_acq_chain`` equal to the RTL before the change, on the netlists
+before technology mapping, so the layouts stand for the present RTL.
 
 ``olt_lock_cn0`` passed in its second attempt (``make pnr
 PNR_UNITS=olt_lock_cn0 PNR_OUT=build/pnr PNR_CORES=6``, alone). Its first
