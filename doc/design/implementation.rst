@@ -1307,9 +1307,10 @@ whose RTL has not changed since, and ``olt_dma`` passes on the present RTL
 (`Partition layouts`_). ``olt_ctx_shared`` and ``olt_loop_engine`` missed
 after two attempts. ``olt_peak`` passed in its first attempt (``make pnr
 PNR_UNITS=olt_peak PNR_OUT=build/pnr PNR_CORES=6``, alone), 38,443 cells
-in the flow's synthesis against the limit of 40,000. Its tree has 4,739
-sinks, and the clock gate's own pin is also measured, so its figures count
-4,740.
+in the flow's synthesis against the limit of 40,000. Its sign-off measured
+4,740 clock arrivals against 4,739 counted sinks. The extra arrival is
+probably the clock gate's own pin, which the count leaves out, but this was
+not checked.
 
 Since these layouts, the 8-phase carrier table of ``olt_acq_replay``,
 ``olt_acqbuf`` and ``olt_corr`` and the code fetch fields of ``olt_code`` and
