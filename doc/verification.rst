@@ -419,13 +419,13 @@ average 14 to 20).
      - 0.09 to 0.10 s
    * - Harness build on the reduced netlist, ``make gates_path_reduced``
      - None
-     - 689 s elapsed, 2.6 GB
+     - 520 s elapsed, 2.6 GB
    * - ``top_gate_path`` seed 3, reduced netlist, ``make gates_path_reduced``
      - 21,086
-     - 3.9 s elapsed
+     - 3.6 s elapsed
    * - ``top_track`` seed 3, reduced netlist, ``make gates_track_reduced``
      - 1,456,354
-     - 291 s elapsed
+     - 229 s elapsed
 
 Harness speed
 -------------

@@ -2518,9 +2518,10 @@ models, and (Verilator) the packages of the testbench.
 Reduced ``olt_top``
 ^^^^^^^^^^^^^^^^^^^
 
-The netlist of the present RTL has 302,365 cells. It passes both harness
+The netlist of the present RTL has 302,880 cells. It passes both harness
 runs and the reset check. Every dump and measurement record matches the
-model bit for bit. The times are elapsed times on a shared machine.
+model bit for bit. The times are elapsed times of ``make gates_reduced``
+and then ``make gates_path_reduced`` on two cores beside other work.
 
 .. list-table:: Whole reduced netlist of the present RTL
    :header-rows: 1
@@ -2528,19 +2529,19 @@ model bit for bit. The times are elapsed times on a shared machine.
 
    * - Step
      - Result
-   * - Netlist (``make gates_reduced``, netlist step)
-     - 302,365 cells, 1,730 s, 1.1 GB
+   * - Netlist (netlist step)
+     - 302,880 cells, 244 s, 1.1 GB
+   * - Icarus from X (reset step)
+     - Pass, 3,600 checks of 9 outputs over 400 cycles; 22 s, 1.3 GB as
+       the step reports it
    * - Cells as lookup tables
-     - 82 s, 2.7 GB
-   * - Icarus from X (``make gates_reduced``, reset step)
-     - Pass, 3,600 checks of 9 outputs over 400 cycles; compile 122 s,
-       3.1 GB, run 25 s
-   * - Verilator harness (``make gates_path_reduced``)
-     - Built in 689 s, 2.6 GB
-   * - ``top_gate_path`` seed 3 (``make gates_path_reduced``)
-     - Pass, 21,086 cycles in 3.9 s
-   * - ``top_track`` seed 3 (``make gates_track_reduced``)
-     - Pass, 1,456,354 cycles in 291 s
+     - 60 s, 2.7 GB
+   * - Verilator harness
+     - Built in 520 s, 2.6 GB
+   * - ``top_track`` seed 3
+     - Pass, 1,456,354 cycles in 229 s
+   * - ``top_gate_path`` seed 3
+     - Pass, 21,086 cycles in 3.6 s
 
 The cells of the present netlist have not been counted by unit. The
 figures below come from earlier netlists of older RTL, made by the steps
