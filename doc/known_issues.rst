@@ -136,15 +136,14 @@ Tests not run, failing or weak
        worker busy for more than 20 minutes. Seed 1 of
        ``top_jammer_band1`` (about 4.4 million cycles) was moved there as
        well to shorten CI, and its seed 2 still runs in CI. ``top_count_carry``
-       is there because it needs a second harness build of several minutes. On the present
-       RTL, one ``make test_long TEST_JOBS=4`` run on a loaded machine
-       passed ``acq_cold`` (2,037 s), ``top_int_change_ca``, ``top_20ms``
-       and ``top_meas_hold``. Its three jammer runs (``top_jammer_cn0``
-       seeds 2 and 3, ``top_jammer_band1`` seed 1) failed only because the
-       shell's Python had no SciPy for the notch response check, which
-       ``make test_long``, unlike ``.ci/run``, does not install. Run again
-       with ``.ci/run``'s Python environment on the path, all three
-       passed.
+       is there because it needs a second harness build of several minutes. On the
+       present RTL, one ``make test_long TEST_JOBS=4`` run on four cores,
+       with the Python environment of ``.ci/run`` on the path, passed every
+       row: ``acq_cold`` (808 s), ``top_count_carry`` seeds 1 and 2,
+       ``top_int_change_ca``, ``top_20ms``, ``top_meas_hold``,
+       ``top_jammer_cn0`` seeds 2 and 3 and ``top_jammer_band1`` seed 1.
+       ``make test_long``, unlike ``.ci/run``, does not install SciPy,
+       which the jammer runs need.
    * - ``top_int_change`` on short codes
      - The CI form of the ``INT_LEN`` change runs on 0.1 ms code periods.
        The loop engine scales the FLL and the C/N0 as if a code period were
@@ -206,11 +205,10 @@ Tests not run, failing or weak
        and PRN 8 seed 3 ended with ``DETECT`` clear (peak 1.98 times the
        floor, threshold 2), so it made no hand-off. With the new thresholds
        the ``acq_cold`` scenario of ``make test_long`` (``--prn 1-8 --cn0 40
-       --seed 1``) found 8 of 8 within half a chip and 250 Hz, on the RTL
-       before the later acquisition changes. The scenario fails only on a
-       mismatch with the model, not on this count, and the count of the
-       ``make test_long`` run on the present RTL, which passed, is not
-       recorded. The single-PRN runs were not repeated.
+       --seed 1``) found 8 of 8 within half a chip and 250 Hz, also in the
+       ``make test_long`` run on the present RTL. The scenario fails only on
+       a mismatch with the model, not on this count. The single-PRN runs
+       were not repeated.
    * - C/N0 under interference
      - ``top_jammer_cn0`` holds the mean of four windows of 8 dumps within
        3 dB of truth, and passes with seeds 1, 2 and 3, at 1.8 dB below
