@@ -6,7 +6,7 @@ Synthesis and timing
 
 The block is synthesized with Yosys and timed with OpenROAD on ASAP7 at the
 slow corner (RVT, SS) and 480 MHz, a period of 2,083 ps. You run it on the
-full design, which takes 80 to 105 minutes, or on one unit alone::
+full design, which takes 30 to 105 minutes, or on one unit alone::
 
    make synth BUILD=build_syn
    make synth SYN_TOP=olt_dma SYN_FILELIST=rtl/olt_dma.f SYN_OUT=build/syn/olt_dma
@@ -151,15 +151,15 @@ partition is timed end to end, without wires.
      - 0
      - +322.0
    * - ``g_dfe[0].u_dfe``
-     - 18,825
+     - 18,801
      - 2,127
      - 0
-     - +577.2
+     - +565.1
    * - ``g_dfe[1].u_dfe``
-     - 18,946
+     - 18,800
      - 2,127
      - 0
-     - +582.6
+     - +590.9
    * - ``u_codemem``
      - 2,053
      - 352
@@ -171,89 +171,90 @@ partition is timed end to end, without wires.
      - 1
      - +577.2
    * - ``u_ctx/u_shared``
-     - 85,200
+     - 85,174
      - 17,711
      - 30
-     - +201.6
+     - +210.5
    * - ``u_ctx/g_lane[0..7].u_lane``, each
-     - 57,257 to 57,346
+     - 57,211 to 57,313
      - 15,286 to 15,290
      - 4
-     - +555.8 to +651.3
+     - +539.6 to +708.9
    * - ``u_loop/u_engine``
-     - 29,462
+     - 29,459
      - 7,829
      - 18
-     - +832.0
+     - +831.9
    * - ``u_loop/u_lock``
-     - 14,553
-     - 8,234
+     - 14,518
+     - 8,210
      - 0
-     - +745.3
+     - +607.0
    * - ``u_loop/u_filter``
-     - 13,362
+     - 13,269
      - 6,814
      - 0
-     - +366.2
+     - +360.4
    * - ``u_loop/u_disc``
-     - 9,528
+     - 9,511
      - 4,292
      - 0
-     - +529.6
+     - +302.8
    * - ``u_loop/u_cordic``
-     - 6,752
+     - 6,616
      - 1,037
      - 0
-     - +740.4
+     - +1,018.3
    * - ``u_acq/u_control``
-     - 9,109
-     - 1,424
+     - 9,226
+     - 1,425
      - 0
-     - +429.0
+     - +606.7
    * - ``u_acq/u_acqbuf``
-     - 7,025
+     - 7,032
      - 1,716
      - 20
-     - +585.8
+     - +784.0
    * - ``u_acq/u_cells``
-     - 417,121
-     - 85,962
+     - 412,237
+     - 85,998
      - 8
-     - +656.3
+     - +640.2
    * - ``u_acq/u_peak``
-     - 31,053
-     - 4,703
+     - 31,062
+     - 4,719
      - 0
-     - +560.2
+     - +587.1
    * - ``olt_top`` (ports)
      - 0
      - 0
      - 0
      - +1,196.9
    * - Total
-     - 1,143,637
-     - 270,850
+     - 1,138,035
+     - 270,879
      - 117
-     - +201.6
+     - +210.5
 
 Every endpoint meets 480 MHz and no endpoint fails. The worst path of the
-design (+201.6 ps) lies inside ``olt_ctx_shared``, from the free-channel
+design (+210.5 ps) lies inside ``olt_ctx_shared``, from the free-channel
 register of the hand-off (``u_handoff.handoff_free_q``) into its slot
 register. The worst paths that cross a partition start at the APB pins,
 which are timed a third of the cycle outside: ``paddr_i`` through the wires
-of ``olt_regs`` into the read data of ``olt_ctx_csr`` (+262.4 ps) and
+of ``olt_regs`` into the read data of ``olt_ctx_csr`` (+293.5 ps) and
 ``pwdata_i`` into the PPS sequence of ``olt_time`` (+322.0 ps). No path
 from a flop of one partition to a flop of another is among the 100 worst
-of either clock, which end at +391.8 ps (``clk``) and +579.5 ps
-(``clk_gated``). The full design has 29 clock gates and no latch, and
-``repair_design`` added 119,420 buffers. Yosys ran for 96.0 minutes with a
-peak of 6.67 GB and OpenROAD for 8.8 minutes with a peak of 6.63 GB, on a
-machine shared with layouts. Most flops are the lane contexts and the
-acquisition cell array, which the flow admits as flop arrays.
+of either clock, which end at +391.8 ps (``clk``) and +611.0 ps
+(``clk_gated``). The full design has 41 clock gates and no latch, and
+``repair_design`` added 119,150 buffers. Yosys ran for 21.2 minutes with a
+peak of 3.05 GB and OpenROAD for 7.5 minutes with a peak of 6.66 GB, on two
+cores of a machine shared with other runs. Most flops are the lane
+contexts and the acquisition cell array, which the flow admits as flop
+arrays.
 
-The run before (1,135,846 cells, +134.8 ps) had its worst path from
-``paddr_i`` into the early ``ARM`` records of ``olt_ctx_flags``, which now
-take the held channel (see `Ports with logic on both sides`_).
+The run before, on the RTL before the C/N0 request and the peak
+configuration registers (1,143,637 cells, +201.6 ps), had the same worst
+path.
 
 .. list-table:: Macros of the full design
    :header-rows: 1
