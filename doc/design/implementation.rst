@@ -1921,11 +1921,11 @@ earlier run on the same RTL of those two units.
      - 4.0 min, 0.18 GB
    * - ``olt_peak``, ``Cells = 64``
      - ``olt_acq``
-     - 38,219
-     - 4,723
+     - 38,443
+     - 4,739
      - None
-     - 5,093
-     - 23.6 min, 0.40 GB
+     - 5,157
+     - 1.5 min, 0.41 GB
 
 Every partition is below the specification's limit of 40,000 cells, and
 all but ``olt_peak`` are below 30,000, so two of them can be laid out side
@@ -2081,11 +2081,11 @@ shared machine, with its CPU time in parentheses.
      - 10,520
      - 29 s (27 s)
    * - ``olt_lock_cn0``
-     - 15,953
-     - 8,234
+     - 15,955
+     - 8,210
      - none
-     - 3,780
-     - 27 s (25 s)
+     - 3,775
+     - 30 s (24 s)
    * - ``olt_loop_filter``
      - 14,374
      - 6,815
