@@ -58,10 +58,10 @@ Missed targets and sizes
        netlists keep the merge probe register of ``olt_ctx_shared`` for the
        harness, which the netlist of ``make synth`` does not have.
    * - CI time
-     - CI is aimed at half an hour. The last CI run passed ``.ci/run`` in
-       30 min 49 s (1,849 s) on the CI machine, 49 s over, before
-       ``axi_ready_after_valid`` (two runs of 0.3 s) joined the suite.
-       Earlier runs on two loaded cores and their stage times are in
+     - CI is aimed at half an hour. The last ``.ci/run`` on the present RTL
+       took 33 min 5 s (1,985 s) on two cores beside a full-design
+       synthesis on two others, and the CI run before it 30 min 49 s on the
+       CI machine. No run on an idle machine was made. Earlier runs on two loaded cores and their stage times are in
        ``doc/verification.rst`` (CI time). Most of the time is simulation
        of the design, and the longest runs, such as ``top_e1_track`` and
        ``top_jammer_cn0``, need their full C/N0 windows. The concurrent

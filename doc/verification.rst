@@ -1912,47 +1912,37 @@ outstanding at the reset.
    * - ``cover_time_mark_edge``
      - A rising edge on ``time_mark_i``
 
-The figures below come from two runs, each reported by
-``dv/coverage/run_coverage.py`` with no line or branch excluded. The first
-is the 49-minute ``.ci/run`` on the present RTL and the CI suite before
-``axi_ready_after_valid`` joined it (113 runs, of which 104 are top-level
-runs that write coverage data, see CI time). The second is an earlier
-``make test coverage COVERAGE=1 TEST_JOBS=2 SIM_THREADS=1`` over the CI
-suite before ``top_gate_path`` joined it (111 runs, 102 of them top-level),
-whose figures are the same without the data of ``acq_restart_dwell``. The
-last CI run, also before ``axi_ready_after_valid``, passed the same
-targets.
+The figures below come from the last ``.ci/run`` on the present RTL, in a
+clean clone pinned to two cores with ``taskset`` (116 runs,
+of which 106 are top-level runs that write coverage data), reported by
+``dv/coverage/run_coverage.py`` with no line or branch excluded.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 14 29 29
+   :widths: 40 20 40
 
    * - Figure
      - Target
-     - Present RTL, ``.ci/run``
-     - Earlier suite, 111 runs
+     - Result
    * - Lines of ``rtl/``
      - 90 %
-     - 98.3 %
-     - 98.2 % (4,923 of 5,011)
+     - 98.7 % (4,949 of 5,014)
    * - Branches of ``rtl/``
      - 90 %
-     - 98.0 %
-     - 98.0 % (3,742 of 3,819)
+     - 97.9 % (3,760 of 3,839)
    * - Cover points
      - reported
-     - 16 of 16 hit
      - 16 of 16 hit
 
 Status
 ------
 
 No test in ``dv/tests/suite.txt`` carries the known-issue flag, so every
-run of the suite must pass for CI to pass. The last CI run passed, and so
-did all 113 runs in the 49-minute ``.ci/run`` on the RTL of that time (see
-CI time). Both came before ``axi_ready_after_valid`` and ``acq_peak_test``
-joined the suite, whose runs have passed only on their own (see their
-rows). The figures in a row of the test plan come from
+run of the suite must pass for CI to pass. The last ``.ci/run`` on the
+present RTL, in a clean clone with an empty ``HOME`` on two cores beside a
+full-design synthesis, passed lint, elab, 116 of 116 test runs, coverage,
+121 properties, 11 unit checker runs and the mutants (25 killed, 4 proved
+equivalent, 1 waived) in 33 min 5 s. The figures in a row of the test plan come from
 the run that the row names. The tests of ``make test_long`` passed in one
 ``make test_long TEST_JOBS=4`` run on the present RTL, the three jammer
 runs with the Python environment of ``.ci/run`` on the path
