@@ -438,7 +438,9 @@ in the same way before its RTL.
      - Two-way normalization stated for "every CORDIC pair" would also
        change the C/N0 ratio pair, whose rule shifts right only.
      - low
-     - The specification limits the two-way rule to circular vectoring.
+     - The specification states the two-way rule for the FLL pair only,
+       and the correlator pairs enter circular vectoring with the shared
+       shift.
      - ``top_weak_disc``, loop unit bench (``weak``)
    * - 36
      - ``FD`` "per ms for every code period" is false for a code whose

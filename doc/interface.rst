@@ -119,6 +119,11 @@ is low, ``awvalid`` and ``wvalid`` are low, ``bready`` is low and
 every channel is idle, both rings are empty with their indices at zero and
 the time base is disabled. The code SRAM contents are not reset.
 
+``rst_ni`` is also the reset of the AXI port (``ARESETn`` in AXI terms).
+You must assert it only together with the reset of the interconnect port
+that the block drives, because a write response to a burst issued before
+the reset answers nothing after it.
+
 APB access
 ----------
 
@@ -141,9 +146,10 @@ Time base and the frame
 -----------------------
 
 Setting ``CTRL.ENABLE`` starts the time base. The first cycle in which
-``band0_valid_i`` is high after that starts frame 0, and every 12 cycles
-from there start the next frame. The slot of a cycle is its position in the
-frame, 0 to 11. A frame holds one sample of each band: the first strobe of
+``band0_valid_i`` is high, from the cycle in which the write completes on,
+starts frame 0, and every 12 cycles from there start the next frame. The
+slot of a cycle is its position in the frame, 0 to 11. A frame holds one
+sample of each band: the first strobe of
 that band inside the frame's 12 cycles. A band with no strobe in a frame
 contributes a zero sample, and a second strobe in one frame is dropped. Both
 cases add one to that band's slip counter and set ``IRQ_STATUS.SLIP``. The
@@ -158,7 +164,8 @@ takes effect reaches only the slots read before that cycle. The channels
 of the later slots never see it, and a channel that is tracking across the
 stop should be restarted.
 
-The frame whose band-0 strobe arrives in cycle ``t`` is processed by the
+The frame whose band-0 strobe arrives in cycle ``t`` reaches the front
+ends in cycle ``t + 12`` (its ``raw_valid`` cycle) and is processed by the
 tracking channel in slot ``s`` in cycle ``t + 24 + s`` (``FrameLatency`` is
 24). That cycle is the channel's read stage for that sample.
 
@@ -364,12 +371,13 @@ its chip history from the generator, so the LFSR state fields
 ``(START_CHIP - 21) mod L``, 21 chips before the prompt's start chip. That
 first chip always uses the state fields, even where it is chip 0 or
 ``RESET_CHIP``. When ``START_CHIP`` is below 21 the chips before it belong
-to the previous code period and take the secondary bit of index
-``START_SEC - 1`` (wrapping as the index does). For a memory code the
+to earlier code periods, and each period takes the secondary bit of its own
+index, ``START_SEC - 1`` for the previous period, ``START_SEC - 2`` for the
+one before it and so on (wrapping as the index does). For a memory code the
 hardware fetches the words it needs after the load. A start advances both
-generation counts of the channel and takes every field of the update group,
-ignoring the load bits. The lock flags and C/N0 of the channel are zero until
-its first update merges.
+generation counts of the channel at its load, unless the load refuses it,
+and takes every field of the update group, ignoring the load bits. The lock
+flags and C/N0 of the channel are zero until its first update merges.
 
 A ``GO``, ``ARM`` or stop write takes effect at the first read stage of the
 channel that starts at least ``CtrlLatency`` cycles after the cycle in which
@@ -808,7 +816,7 @@ with the same layout.
    * - +0x08
      - ``SIZE``
      - RW
-     - Records in the ring, 2 to 65,535
+     - Records in the ring, 2 to 65,535. Other values are refused.
    * - +0x0C
      - ``WR_IDX``
      - RO
@@ -921,8 +929,8 @@ Measurement record
    * - 0
      - Sample count of the epoch frame
    * - 1
-     - bits 31:0 sequence number of the epoch; 63:32 dropped epochs,
-       saturating
+     - bits 31:0 sequence number of the epoch; 63:32 epochs dropped before
+       this one, saturating
    * - 2
      - Valid bits of channels 0 to 63
    * - 3
@@ -976,9 +984,10 @@ Soft resets
        nothing back, so ``START_COUNT`` keeps its value. The channel ends
        idle in both cases. Otherwise descriptors, ``CH_POOL``, ``CH_LATE``,
        ``CH_REFUSED``, ``LATENCY_MAX``, the code SRAM, and the measurement
-       sequence number and dropped count keep their values. The reset lasts
-       12 cycles. A hand-off that meets it answers with ``ok`` low. Accesses
-       to descriptors and channel registers stall until the reset ends.
+       sequence number and dropped count keep their values. The generation
+       counts after the reset are free. The reset lasts 12 cycles. A
+       hand-off that meets it answers with ``ok`` low. Accesses to
+       descriptors and channel registers stall until the reset ends.
    * - ``ACQ``
      - The search in progress is abandoned and acquisition returns to idle
        without a hand-off. Its configuration registers keep their values.
@@ -999,13 +1008,17 @@ Requests that meet
        ``CtrlLatency`` cycles before the read stage of the integration's
        last sample, otherwise at the next boundary
    * - ``GO`` written as zero while armed
-     - Stops the channel and clears ``ARM``; no commit happens
+     - Stops the channel and clears ``ARM``. No commit happens at a later
+       boundary, but a boundary whose read stage comes before the stop's
+       still commits.
    * - Stop and the integration boundary in one slot
      - The stop wins; no dump is written for that integration
    * - Stop and ``GO`` written in consecutive accesses
      - The channel stops at the stop's read stage and starts again at the
-       first read stage that the ``GO`` reaches. From the stop's read stage
-       the state field reads waiting.
+       first read stage after the stop's that the ``GO`` reaches. From the
+       ``GO`` write to the stop's read stage the state field reads the state
+       the channel had before the stop (active or waiting), and from the
+       stop's read stage it reads waiting.
    * - Hand-off and an APB write to the same channel
      - The hand-off wins. The channel's pool bit is set while hand-off may
        pick it, so the APB write is refused.
@@ -1021,9 +1034,12 @@ Requests that meet
        written the channel's descriptor and ``GO``, which is before
        ``STATUS.HO_DONE`` reads 1. In that time every descriptor write and
        every ``CH_CTRL`` write to the channel is refused with ``PSLVERR``,
-       whatever its ``CH_POOL`` bit holds, so the channel starts once, with
-       the hand-off's descriptor. A later write meets a channel whose start
-       is pending, as any write after ``GO`` does.
+       whatever its ``CH_POOL`` bit holds. Such a write may instead wait,
+       within the 64-cycle stall bound of a descriptor access, until the
+       hand-off has written ``GO``, and then completes as a later write. The
+       channel therefore starts once, with the hand-off's descriptor. A
+       later write meets a channel whose start is pending, as any write
+       after ``GO`` does.
    * - Loop update and commit in one slot
      - The update merges first, checked against the counts held before the
        commit, and its rates drive the advance from this slot's sample. The
@@ -1045,9 +1061,9 @@ Requests that meet
        overwritten by ``S``; a write that completes more than 200 cycles
        after the take stays.
    * - Front-end register write and a sample
-     - A write whose ready is returned in the sample's ``raw_valid`` cycle or
-       earlier applies to that sample; a later write applies from the next
-       sample (see `Front end`_)
+     - A write whose ``pready_o`` is high no later than the cycle after the
+       sample's ``raw_valid`` cycle applies to that sample; a later write
+       applies from the next sample (see `Front end`_)
    * - ``CMD.START`` and an open acquisition output sample
      - The capture starts with the first output sample of index 0 whose
        first frame reaches the front end in the completion cycle or later,

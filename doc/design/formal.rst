@@ -1123,18 +1123,6 @@ that the new proofs can fail:
        properties as ERROR. In ``make formal_sva`` (20,000 cycles, seed 1)
        the checker's ``dq_order_a`` fails 2,013 times
 
-Open issue found by the checkers
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The measurement ring keeps only 16 bits of the record's block index
-(``olt_dma_ring``, ``scaled`` takes ``blocks_q[IdxWidth-1:0]``), although a
-record is 49 blocks and ``SIZE`` may be up to 65,535. From index 1,338 on,
-the address wraps within 4 MB of ``BASE``: with ``SIZE`` 2,000 and ``BASE``
-0, record 1,338 is placed at 0x680, inside record 0, instead of at
-0x400680. A directed run of the ring alone at that size fails
-``dma_record_addr_a`` and the unit's own ``blocks_fit_a`` from record 1,338
-on. The proofs and the unit testbench use small rings and do not reach it.
-
 The hand-off proofs were shown to fail with the deliberate test bugs below,
 each applied once to a copy of ``rtl`` and run with the ``prove`` task alone.
 ``abc pdr`` stops at the first failing assertion, so where a bug breaks

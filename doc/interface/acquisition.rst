@@ -23,8 +23,9 @@ wipe-off`_): ``p = theta[31:29]`` selects ``cos`` and ``sin`` from the same
 table, ``yI = I cos + Q sin`` and ``yQ = Q cos - I sin``.
 
 The resampler has a 32-bit fraction ``phi`` and a half-chip index ``h``
-that counts 0 to ``2L - 1`` and wraps. Sample ``n`` is added to the output
-sample with index ``h``. The resampler then forms
+that counts 0 to ``2L - 1`` and wraps. Both start at zero after reset and
+after the acquisition soft reset, as ``theta`` does. Sample ``n`` is added
+to the output sample with index ``h``. The resampler then forms
 ``phi + RESAMPLE_RATE``, plus 2\ :sup:`31` when a quarter-chip step is
 pending (see `BOC searches`_), as an unsigned sum. The number of carries
 out of bit 31 (0, 1 or 2) advances ``h``, and a carry of one or more
@@ -54,8 +55,7 @@ tell which samples a search used:
 
 * The first capture of a search starts with the first output sample of
   index 0 whose first frame reaches the front end (its ``raw_valid`` cycle)
-  in the cycle in which the ``CMD.START`` write completes or later. This is
-  the rule of a front-end register write (see `Front end`_). An output
+  in the cycle in which the ``CMD.START`` write completes or later. An output
   sample that is already open when the command completes is never part of
   the capture, even when its index is 0, so no sample of a capture is older
   than the command.
@@ -305,7 +305,8 @@ Commands, errors and timing
 
 Writing ``CMD.START`` starts a search with the configuration in the
 registers. The search is refused, ``STATUS.REFUSED`` is set, no search
-runs and ``IRQ_STATUS.ACQ_DONE`` is set when any of these holds:
+runs, ``IRQ_STATUS.ACQ_DONE`` is set and ``DONE`` stays 0 when any of these
+holds:
 
 * ``L`` is below 256, or above 10,230 for a memory code;
 * ``COH_LEN`` is 0 or above 10, or ``COH_LEN x 2L`` exceeds 20,480 (a

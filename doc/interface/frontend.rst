@@ -28,8 +28,9 @@ returns it with ``sample_valid`` exactly 6 cycles later. Samples are at
 least 12 cycles apart.
 
 Every sample uses the configuration held in the cycle of its
-``raw_valid``. A register write that completes (``ready`` returned) in that
-cycle or earlier applies to the sample, and a later write applies from the
+``raw_valid``. A register write whose ``pready_o`` is high no later than the
+cycle after that cycle applies to the sample, because the front end takes
+the write a cycle before ``pready_o`` rises. A later write applies from the
 next sample. The state described below changes only with samples, so
 nothing happens while no samples arrive. A register read returns the
 state after the most recent sample whose update is complete.

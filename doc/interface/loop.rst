@@ -175,10 +175,11 @@ becomes ``v >>> (n - 15)`` when ``n >= 15`` and ``v << (15 - n)`` when
 2\ :sup:`14` unless all six are zero. The normalized prompt is written ``(pI, pQ)`` and the
 normalized early and late ``(eI, eQ)`` and ``(lI, lQ)``.
 
-The same rule normalizes every pair ``(x, y)`` for circular vectoring: with
-``n = bitlen(max(|x|, |y|))``, the pair is shifted right by ``n - 15`` or
-left by ``15 - n`` in the same way. The operands of linear vectoring keep
-the rules given where they are used.
+The same rule normalizes the FLL pair ``(dot, cross)``: with
+``n = bitlen(max(|dot|, |cross|))``, the pair is shifted right by ``n - 15``
+or left by ``15 - n`` in the same way. The pairs ``(pI, pQ)``, ``(eI, eQ)``
+and ``(lI, lQ)`` enter circular vectoring with the shared shift. The
+operands of linear vectoring keep the rules given where they are used.
 
 CORDIC
 ~~~~~~
