@@ -2299,6 +2299,24 @@ takes about 6.5 million cycles with its 10 ms capture, and eight PRNs took
        after a stop, which the design drops with its frame. The
        specification now states that rule and the assertion holds only
        while the time base runs.
+   * - ``top_go_stopped``
+     - ``GO`` written to idle channels in slots 0, 1 and 2 while the time
+       base is stopped, together in lane 0 and, where the build has them,
+       alone in lanes 3 to 5. The channels run two integrations of a
+       31-chip code in each of five runs of the time base, and the first
+       four runs end with ``GO`` written as zero and a stop of the time
+       base. After the first stop the ``GO`` writes come 54 cycles later.
+       After the next three the first ``GO`` is the next access, one cycle
+       too late for the last read stage of its channel (slot 0, 1 and 2 in
+       turn). After the fourth stop one start is also cancelled and
+       written again. While the time base is stopped ``CH_CTRL`` must read
+       waiting and ``START_COUNT`` keep its value, after the restart
+       ``START_COUNT`` must read the first count plus 128, and every dump
+       and the epoch record of each run must equal the model.
+     - CI
+     - Pass, seed 1 (``make test T=top_go_stopped SEED=1``, 50,967 cycles,
+       0.65 s of CPU time), and at ``Lanes = 1`` and ``Cells = 64`` on a
+       harness built with ``SIM_PARAMS`` (49,128 cycles)
    * - ``acq_cold`` scenario
      - Cold searches of GPS C/A PRNs with automatic hand-off and tracking
        (``make acq_cold_scenario``)

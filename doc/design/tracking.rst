@@ -213,10 +213,10 @@ is open (``read_after_writeback_a``).
 Lane clock
 ~~~~~~~~~~
 
-Each lane runs its pipeline, context banks, code and carrier datapaths,
-pending buffer and armed store from its own clock, gated by
-``olt_clk_gate``. The clock runs while any of these holds, and for one frame
-(12 cycles) after the last of them ends, so that the last pass finishes its
+Each lane runs its pipeline from stage 2 on, its context banks and its code
+and carrier datapaths from its own clock, gated by ``olt_clk_gate``. The
+clock runs from the cycle after any of these holds, and for one frame (12
+cycles) after the last of them ends, so that the last pass finishes its
 write-backs:
 
 - a channel of the lane is waiting, active or starting
@@ -229,17 +229,28 @@ write-backs:
   writes its 12 entries
 - the tracking soft reset is active
 
-The enable is formed from the lane's own inputs. Each of them is presented
-in the cycle whose clock edge it needs, and the gate passes that edge. The
-channel state, starting bits, generation counts, the hold counter and the
-slot of every stage stay on the free clock. The slot line keeps every
-lane's dump, measurement and merge slot equal to the others', which
-``olt_ctx_shared``, the dump queue and the measurement latch rely on. After the
-hold only idle passes are in flight, so the stage registers of a stopped
-lane hold nothing that writes a bank or raises an output. The hazard
-tracking of ``read_after_writeback_a`` runs on the free clock and forgets
-every pass while the gate is closed. The dump queue and the measurement
-latch are in ``olt_ctx_shared`` and run from the free clock.
+The enable is a flop in ``olt_lane_read``, set from these terms one cycle
+ahead, and the same flop drives the gates of ``olt_lane_core``,
+``olt_lane_ctx_dyn`` and ``olt_lane_ctx_acc``, so the three gated clocks have
+the same edges. Because the gate opens a cycle after the event that wakes
+it, every register that an event writes in its own cycle runs on the free
+clock: the stage 1 registers of the read stage, the pending buffer and the
+armed store. The context banks read at stage 0 on the gated clock, which is
+open whenever the channel of the pass is busy, and the read of an idle
+channel's pass is used for nothing. The channel state, starting bits,
+generation counts, the hold counter and the slot of every stage also stay on
+the free clock. The slot line keeps every lane's dump, measurement and merge
+slot equal to the others', which ``olt_ctx_shared``, the dump queue and the
+measurement latch rely on.
+
+After the hold only idle passes are in flight, and the last edge before the
+gate closes clears the stage valid flags, so a lane reopens with no pass in
+flight and its stopped stage registers hold nothing that reads or writes a
+bank or raises an output. This holds also while the time base is stopped
+and the slot line stands at slot 0. The hazard tracking of
+``read_after_writeback_a`` runs on the free clock and forgets every pass
+while the gate is closed. The dump queue and the measurement latch are in
+``olt_ctx_shared`` and run from the free clock.
 
 Code generator and taps
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -269,8 +280,10 @@ flips and the word after it is requested into the buffer just left. A
 channel has at most one request queued or outstanding, which is tagged with
 its slot, so responses need no order beyond the port's own. A restart while
 a request is outstanding marks it stale and its response is dropped. Codes
-of at most 32 chips (and secondary codes of at most 32 bits) stay in one
-word and are never fetched again. Assertions flag a word that is not in its
+of at most 32 chips, and secondary codes of at most 32 bits while the index
+is below ``SEC_LEN``, stay in one word and are never fetched again. An
+index at or above ``SEC_LEN`` runs on through the words to 1,023, so its
+words are fetched as it enters them. Assertions flag a word that is not in its
 buffer when the generator reads it (``primary_word_late_a``,
 ``secondary_word_late_a``).
 
@@ -553,11 +566,14 @@ Decisions where the specification is open
    * - ``GO``, the state field and ``CH_ACTIVE`` after a ``GO`` write
      - Follow the write at once: a start on its way reads as waiting and a
        stop on its way as idle; a refused late start clears them at its
-       load
+       load. The state field after a ``GO`` written while a stop is on its
+       way is the exception given below.
    * - ``GO`` written 0 before the start is taken
      - Cancels the start; no late check and no ``CH_LATE``
    * - ``GO`` written 1 while a stop is on its way
-     - Starts the channel again at the first read stage after the stop
+     - Starts the channel again at the first read stage after the stop.
+       Until the stop's read stage the state field reads the lane's state
+       from before the stop (active or waiting), not waiting.
    * - ``GO`` written 1 after the stop is taken, while the lane's state
        still reads active
      - ``olt_ctx_flags`` holds a stopping flag from the stop's take until

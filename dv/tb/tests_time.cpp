@@ -508,6 +508,197 @@ void test_count_carry(Harness& harness, const RunOptions& options) {
               (unsigned long long)harness.dump_matches, (unsigned long long)harness.meas_matches);
 }
 
+
+// GO to idle channels while the time base is stopped
+
+// A 31-chip LFSR code at a quarter chip per sample, so an integration lasts 124 frames
+constexpr int kStoppedCodeLength = 31;
+constexpr uint32_t kStoppedCodeRate = 0x4000'0000u;
+constexpr uint64_t kStartMark = 0xA5A5'0000'0000'0000ull;
+constexpr uint32_t kGoWaiting = kGo | 0x10;
+constexpr uint32_t kGoActive = kGo | 0x20;
+
+olt_model::Descriptor stopped_descriptor(int c, uint64_t start) {
+  std::array<olt_model::LfsrConfig, 2> lfsr{};
+  lfsr[0] = olt_model::LfsrConfig{0x12, 5, 0x1F, 0, 0};
+  lfsr[1] = olt_model::LfsrConfig{0x9, 4, uint16_t(1 + c % 15), 0, 0};
+  olt_model::Descriptor desc;
+  desc.start = olt_model::lfsr_start_group(lfsr, kStoppedCodeLength, 0, 0, uint32_t(c) << 26, start);
+  desc.update.carr_rate = 0x0100'0000 + 0x2000 * c;
+  desc.update.code_rate = kStoppedCodeRate;
+  desc.update.int_len = 1;
+  desc.update.spacing = uint8_t(2 + c % 5);
+  desc.update.loop = default_loop_config();
+  // Hold the code rate, so the dumps fall on predicted samples
+  desc.update.code_mode = true;
+  return desc;
+}
+
+std::vector<uint64_t> stopped_dumps(uint64_t start) {
+  return predict_dumps(start, 0, 0, kStoppedCodeRate, kStoppedCodeLength, 0, 1, 2);
+}
+
+void run_to(Harness& harness, uint64_t frame) {
+  while (harness.current_frame() < frame) harness.run_frames(std::min<uint64_t>(100, frame - harness.current_frame()));
+}
+
+uint64_t start_count(Harness& harness, int c) {
+  return harness.apb.read(regmap::desc(c, 0x34)) | uint64_t(harness.apb.read(regmap::desc(c, 0x38))) << 32;
+}
+
+// Check GO, the waiting state and the untouched START_COUNT of a channel whose start has no read stage yet
+void expect_pending(Harness& harness, int c, uint64_t mark, const char* when) {
+  char what[120];
+  std::snprintf(what, sizeof what, "channel %d CH_CTRL %s", c, when);
+  expect_eq(harness, harness.apb.read(regmap::desc(c, kChCtrl)), kGoWaiting, what);
+  std::snprintf(what, sizeof what, "channel %d START_COUNT %s, written back with no read stage", c, when);
+  expect_eq(harness, start_count(harness, c), mark, what);
+}
+
+// One stop of the time base with GO written to every channel while it is stopped
+struct StoppedGo {
+  int delay;       // CTRL.ENABLE cleared this many cycles after a strobe
+  int wait;        // cycles from the stop's completion to the first GO's, or -1 for the next access
+  int first;       // channel written first, in lane 0
+  bool cancel;     // the last channel is cancelled and started again while stopped
+};
+
+void test_top_go_stopped(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  add_ca(harness, 9, 1200.0, 45.0, rng);
+  const uint64_t first = harness.count_start();
+
+  // Use slots 0, 1 and 2 together in lane 0, and each alone in lanes 3 to 5 where the build has them
+  std::vector<int> channels = {0, 1, 2};
+  if (harness.options.channels >= 72) channels.insert(channels.end(), {36, 49, 62});
+  harness.log.info("%zu channels in slots 0 to 2, build with %d channels", channels.size(), harness.options.channels);
+
+  // Place an epoch 300 frames into every run of the time base
+  harness.set_epoch(first + 300, 400000);
+  harness.enable_time_base();
+
+  // Start on the running time base
+  uint64_t start = first + 250;
+  for (int c : channels) {
+    harness.write_descriptor(c, stopped_descriptor(c, start));
+    expect_true(harness, harness.go(c), "go refused");
+  }
+  std::vector<uint64_t> want_counts;
+
+  // The first stop writes GO 54 cycles after its completion. The later ones write the first GO in the next
+  // access, whose take point falls one cycle after the last read stage of its channel, so the GO misses that
+  // frame and is taken after the restart.
+  const StoppedGo stops[] = {{8, 54, 0, false}, {8, -1, 0, false}, {9, -1, 1, false}, {10, -1, 2, true}};
+  int run = 0;
+  for (const StoppedGo& stop : stops) {
+    run++;
+
+    // Run two integrations, stop every channel halfway to its third and read the records
+    std::vector<uint64_t> dumps = stopped_dumps(start);
+    want_counts.insert(want_counts.end(), dumps.begin(), dumps.end());
+    run_to(harness, dumps[1] + 105);
+    for (int c : channels) harness.stop(c);
+    harness.run_cycles(1500);
+    harness.drain_rings();
+    harness.log.info("run %d: channels stopped, dump records at %llu and %llu read", run,
+                     (unsigned long long)dumps[0], (unsigned long long)dumps[1]);
+
+    // Give every channel a start without START_AT_COUNT and a START_COUNT that only a load changes
+    uint64_t mark = kStartMark + uint64_t(run);
+    for (int c : channels) {
+      olt_model::Descriptor desc = harness.shadow[c];
+      desc.start.start_at_count = false;
+      desc.start.start_count = mark;
+      harness.write_descriptor(c, desc);
+    }
+
+    // Stop the time base and write GO while it is stopped
+    harness.stop_time_base(stop.delay);
+    uint64_t stop_done = harness.apb.result().done_cycle;
+    uint64_t last_frame = harness.model_frame - 1;
+    for (int c : channels) {
+      if (harness.matched_dumps[c].size() != want_counts.size()) {
+        harness.log.error("channel %d: %zu dump records matched before the restart, expected %zu", c,
+                          harness.matched_dumps[c].size(), want_counts.size());
+      }
+    }
+    while (stop.wait > 0 && harness.env.cycle() + 2 < stop_done + uint64_t(stop.wait)) harness.run_cycles(1);
+    std::vector<int> order = {stop.first};
+    for (int c : channels) {
+      if (c != stop.first) order.push_back(c);
+    }
+    std::map<int, uint64_t> go_done;
+    for (int c : order) {
+      ApbResult write = harness.apb.transfer(true, regmap::desc(c, kChCtrl), kGo);
+      if (write.slverr) harness.log.error("channel %d: GO refused while the time base is stopped", c);
+      go_done[c] = write.done_cycle;
+      uint64_t last_stage = harness.read_stage(last_frame, c % 12);
+      if (write.done_cycle + olt_model::kCtrlLatency <= last_stage) {
+        harness.log.error("channel %d: GO done in cycle %llu reaches the read stage %llu of frame %llu before the stop",
+                          c, (unsigned long long)write.done_cycle, (unsigned long long)last_stage,
+                          (unsigned long long)last_frame);
+      }
+    }
+    uint64_t first_go = go_done[stop.first];
+    int64_t past = int64_t(first_go + olt_model::kCtrlLatency) - int64_t(harness.read_stage(last_frame, stop.first % 12));
+    harness.log.info("run %d: time base stopped in cycle %llu, %d cycles after a strobe; GO to channel %d done in cycle "
+                     "%llu, its take point %lld cycles after its last read stage", run, (unsigned long long)stop_done,
+                     stop.delay, stop.first, (unsigned long long)first_go, (long long)past);
+    if (stop.wait < 0 && past != 1) harness.log.error("first GO placed %lld cycles after its last read stage, not 1", (long long)past);
+
+    // Cancel one start and write GO again, all with the time base stopped
+    if (stop.cancel) {
+      int c = channels.back();
+      harness.apb.write(regmap::desc(c, kChCtrl), 0);
+      harness.apb.write(regmap::desc(c, kChCtrl), kGo);
+      go_done[c] = harness.apb.result().done_cycle;
+      harness.log.info("channel %d: GO written 0 and 1 again while the time base is stopped", c);
+    }
+
+    // Check that nothing is taken or loaded while the time base is stopped
+    for (int c : channels) expect_pending(harness, c, mark, "after GO with the time base stopped");
+    harness.run_cycles(600);
+    for (int c : channels) expect_pending(harness, c, mark, "600 cycles later");
+
+    // Start the time base again, where every start must be taken in frame 0 and load S = first + 128
+    harness.enable_time_base();
+    for (int c : channels) expect_true(harness, harness.go_recorded(c, go_done[c]), "start after the restart refused");
+    start = first + olt_model::kStartLeadMin;
+    run_to(harness, start + 2);
+    for (int c : channels) {
+      char what[80];
+      std::snprintf(what, sizeof what, "channel %d CH_CTRL after its start sample", c);
+      expect_eq(harness, harness.apb.read(regmap::desc(c, kChCtrl)), kGoActive, what);
+    }
+    harness.log.info("run %d: time base started again, %zu channels active from sample %llu", run + 1, channels.size(),
+                     (unsigned long long)start);
+  }
+
+  // Run the last two integrations, stop and compare everything with the model
+  std::vector<uint64_t> dumps = stopped_dumps(start);
+  want_counts.insert(want_counts.end(), dumps.begin(), dumps.end());
+  run_to(harness, dumps[1] + 105);
+  for (int c : channels) harness.stop(c);
+  harness.settle_and_check();
+
+  // Expect two dumps per channel and run on the predicted samples, and one epoch record per run
+  for (int c : channels) {
+    std::vector<uint64_t> got;
+    for (const olt_model::DumpRecord& record : harness.matched_dumps[c]) got.push_back(record.count);
+    if (got != want_counts) {
+      std::string text;
+      for (uint64_t count : got) text += " " + std::to_string(count);
+      harness.log.error("channel %d: dump samples%s, expected two per run from samples %llu and %llu", c, text.c_str(),
+                        (unsigned long long)want_counts[0], (unsigned long long)want_counts[2]);
+    }
+  }
+  expect_eq(harness, harness.dump_matches, channels.size() * want_counts.size(), "dump records matching the model");
+  expect_eq(harness, harness.meas_matches, uint64_t(run + 1), "measurement records matching the model");
+  std::printf("GO while stopped: %d restarts, %llu dump records and %llu measurement records match\n", run,
+              (unsigned long long)harness.dump_matches, (unsigned long long)harness.meas_matches);
+}
+
 }  // namespace
 
 void register_time_tests(std::vector<TestCase>& tests) {
@@ -516,4 +707,6 @@ void register_time_tests(std::vector<TestCase>& tests) {
                    "CTRL.ENABLE cleared at every cycle of a frame and set again"});
   tests.push_back({"top_count_carry", 1200000, test_count_carry,
                    "COUNT pairs, records, starts, hand-off, epoch, PPS and time marks across the carry into COUNT_HI"});
+  tests.push_back({"top_go_stopped", 200000, test_top_go_stopped,
+                   "GO to channels in slots 0 to 2 while the time base is stopped, taken after four restarts"});
 }

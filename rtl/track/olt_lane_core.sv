@@ -145,6 +145,7 @@ module olt_lane_core
   // Stages 0, 3 and 7 to 9 address only the context banks
   logic lane_clk;
   logic gate_en;
+  logic gate_flush;
   logic fetch_busy;
   logic s0_valid;
   logic s1_valid_q;
@@ -172,6 +173,7 @@ module olt_lane_core
       .fetch_busy_i (fetch_busy),
       .lane_clk_o   (lane_clk),
       .gate_en_o    (gate_en),
+      .flush_o      (gate_flush),
       .frame_valid_i(frame_valid_i),
       .slot_i       (slot_i),
       .samples_i    (samples_i),
@@ -431,7 +433,8 @@ module olt_lane_core
   logic s6_count_we;
 
   olt_lane_start u_start_ctrl (
-      .clk_i          (lane_clk),
+      .clk_i          (clk_i),
+      .lane_clk_i     (lane_clk),
       .rst_ni         (rst_ni),
       .armed_we_i     (armed_we_i),
       .armed_slot_i   (armed_slot_i),
@@ -494,7 +497,7 @@ module olt_lane_core
       p4_q <= p3_q;
       p5_q <= p4_q;
       p6_q <= p5;
-      if (kill_i) begin
+      if (kill_i || gate_flush) begin
         p2_q.valid <= 1'b0;
         p3_q.valid <= 1'b0;
         p4_q.valid <= 1'b0;

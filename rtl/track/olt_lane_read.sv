@@ -12,6 +12,7 @@ module olt_lane_read
     input  logic fetch_busy_i,
     output logic lane_clk_o,
     output logic gate_en_o,
+    output logic flush_o,
 
     // Frame and slot
     input logic                        frame_valid_i,
@@ -80,7 +81,7 @@ module olt_lane_read
   // Lane clock
   logic lane_clk;
   logic gate_busy;
-  logic gate_en;
+  logic gate_en_q;
   logic [SlotWidth-1:0] gate_hold_q;
   logic [NumSlots-1:0] channel_busy;
   logic [PendingDepth-1:0] pending_valid_q;
@@ -106,13 +107,30 @@ module olt_lane_read
     end
   end
 
-  assign gate_en = gate_busy || gate_hold_q != '0;
-  assign gate_en_o = gate_en;
+  // Register the enable, because it also drives the clock gates of the context bank layouts.
+  // The gated clock then opens a cycle after the event, so the read stage's registers run on
+  // the free clock and the gated pipeline starts at stage 2. The gate is open during reset, so
+  // that the gated flops also take their reset at clock edges where a simulation starts the
+  // reset net low and gives them no reset edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_en_q <= 1'b1;
+    end else begin
+      gate_en_q <= gate_busy || gate_hold_q != '0;
+    end
+  end
+
+  assign gate_en_o = gate_en_q;
   assign lane_clk_o = lane_clk;
+
+  // Clear the stage valid flags at the last edge before the gate closes. Only passes of idle
+  // channels are then in flight, and the lane reopens with none. An event in that cycle keeps
+  // the gate open and the passes, whose write-backs close the hazard tracking of the banks.
+  assign flush_o = gate_hold_q == '0 && !gate_busy;
 
   olt_clk_gate u_clk_gate (
       .clk_i(clk_i),
-      .en_i (gate_en),
+      .en_i (gate_en_q),
       .clk_o(lane_clk)
   );
 
@@ -150,7 +168,7 @@ module olt_lane_read
   assign s0_take_update = pending_hit != '0;
   assign pending_write_index = !pending_free[0];
 
-  always_ff @(posedge lane_clk or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_valid_q <= '0;
     end else if (kill_i) begin
@@ -163,7 +181,7 @@ module olt_lane_read
     end
   end
 
-  always_ff @(posedge lane_clk) begin
+  always_ff @(posedge clk_i) begin
     if (update_we_i) begin
       pending_slot_q[pending_write_index] <= update_slot_i;
       pending_q[pending_write_index] <= update_i;
@@ -171,7 +189,7 @@ module olt_lane_read
   end
 
   // Stage 1 registers
-  always_ff @(posedge lane_clk or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_o  <= 1'b0;
       s1_take_o   <= 1'b0;
@@ -189,7 +207,7 @@ module olt_lane_read
     end
   end
 
-  always_ff @(posedge lane_clk) begin
+  always_ff @(posedge clk_i) begin
     s1_state_o <= state_q[slot_i];
     s1_arm_o <= arm_i;
     s1_carr_gen_o <= carr_gen_q[slot_i];
@@ -239,7 +257,13 @@ module olt_lane_read
   `OLT_ASSERT(slot_range_a, !s0_valid || slot_i < SlotWidth'(NumSlots), clk_i, rst_ni)
   `OLT_ASSERT(pending_overflow_a, !update_we_i || pending_free != '0, clk_i, rst_ni)
   `OLT_ASSERT(pending_one_hit_a, $onehot0(pending_hit), clk_i, rst_ni)
-  `OLT_ASSERT(gate_open_a, !(s0_valid && (take_go_o || stage_take_o || s0_take_update)) || gate_en,
-              clk_i, rst_ni)
+  // A read stage event reaches stage 2 at the next edge, and a busy channel's pass reads the
+  // context banks at its own
+  logic s0_event;
+
+  assign s0_event = s0_valid && (take_go_o || stage_take_o || s0_take_update || meas_en_i);
+
+  `OLT_ASSERT(gate_open_a, !$past(s0_event) || gate_en_q, clk_i, rst_ni)
+  `OLT_ASSERT(gate_read_a, !(s0_valid && channel_busy[slot_i]) || gate_en_q, clk_i, rst_ni)
 
 endmodule

@@ -5,6 +5,7 @@ module olt_lane_start
   import olt_track_pkg::*;
 (
     input logic clk_i,
+    input logic lane_clk_i,
     input logic rst_ni,
 
     // Armed store, written by the ARM fetch
@@ -41,7 +42,8 @@ module olt_lane_start
 
   `include "olt_assert.svh"
 
-  // Armed boundary fields
+  // Armed boundary fields, on the free clock so that an ARM write never waits for the lane
+  // clock
   olt_armed_t armed;
 
   olt_ram_1r1w #(
@@ -107,7 +109,7 @@ module olt_lane_start
   logic count_lo_less_q;
   logic start_at_count_q;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge lane_clk_i) begin
     count_hi_less_q <= start.start_count[CountWidth-1:32] < s5_lead_count_i[CountWidth-1:32];
     count_hi_equal_q <= start.start_count[CountWidth-1:32] == s5_lead_count_i[CountWidth-1:32];
     count_lo_less_q <= start.start_count[31:0] < s5_lead_count_i[31:0];
@@ -121,7 +123,7 @@ module olt_lane_start
   // Check INT_LEN x L of the loaded fields, then of an ARM written before the load
   logic own_short_q;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge lane_clk_i) begin
     own_short_q <= start.code_len == '0 || integration_short(
         effective_int_len(stage_i.update.int_len), min_int_len(start.code_len)
     );
@@ -143,6 +145,6 @@ module olt_lane_start
 
   `OLT_ASSERT(armed_write_read_a, !(armed_we_i && s4_commit_i && armed_slot_i == s4_slot_i), clk_i,
               rst_ni)
-  `OLT_ASSERT(stage_fields_held_a, stage_fields_held, clk_i, rst_ni)
+  `OLT_ASSERT(stage_fields_held_a, stage_fields_held, lane_clk_i, rst_ni)
 
 endmodule

@@ -127,7 +127,6 @@ set port_delays {
   {olt_lane_core commit_done_o out 1140 "commit of stage 5, into the flags of olt_ctx_shared"}
   {olt_lane_core count_we_o out 970 "start count write, into the shadow of olt_ctx_shared"}
   {olt_lane_core dump_valid_o out 1370 "dump valid, into the dump queue of olt_ctx_shared"}
-  {olt_lane_core gate_en_o out 260 "lane clock enable, into the clock gate of olt_lane_ctx"}
   {olt_lane_core s0_valid_o out 830 "stage 0 valid, into the bank reads of olt_lane_ctx"}
   {olt_lane_core s6_refused_o out 1070 "start refusal of stage 6, into the bank writes of olt_lane_ctx"}
   {olt_lane_core stage_take_o out 770 "stage take, into the fetch of olt_ctx_shared"}
