@@ -544,8 +544,8 @@ read channels are tied off in ``olt_dma``.
 No gated clock crosses a partition boundary. A partition whose flops sit
 behind a clock gate holds its own gate, and partitions that share an enable
 each gate ``clk_i`` with it. ``olt_lane_ctx_dyn``, ``olt_lane_ctx_acc`` and
-``olt_lane_core`` each gate the lane clock from the enable of
-``olt_lane_read``, so the three gated clocks are identical in every cycle. A
+``olt_lane_core`` each gate the lane clock from the enable flop of
+``olt_lane_read``, so the three gated clocks have the same edges. A
 first layout of ``olt_lane_core`` with the gated clock as an output port
 showed why: clock tree synthesis balanced the port as a sink, inserted 647
 delay buffers and built a tree of up to 11 ns.
@@ -858,27 +858,27 @@ for ``olt_acq_control``, ``olt_acq_feed``, ``olt_acq_chain`` and
      - +94.1 (``update_we_i``)
      - +94.1
    * - ``olt_ctx_shared``
-     - 30
+     - 31
      - +89.0 (``slot_i``)
      - +89.0
    * - ``olt_loop_engine``
-     - 14
+     - 15
      - +85.1 (``dump_i``)
      - +85.1
    * - ``olt_cordic``
-     - 1
+     - 2
      - +114.1 (``req_i``)
      - +114.1
    * - ``olt_loop_disc``
-     - 1
+     - 2
      - +219.2 (``cordic_req_o``)
      - +219.2
    * - ``olt_lock_cn0``
-     - 2
+     - 3
      - +116.8 (``cordic_req_o``)
      - +116.8
    * - ``olt_loop_filter``
-     - 3
+     - 4
      - +671.4 (``integ_i``)
      - +425.8
    * - ``olt_acq_control``
@@ -902,7 +902,11 @@ for ``olt_acq_control``, ``olt_acq_feed``, ``olt_acq_chain`` and
      - +532.7 (``wake_i``)
      - +239.0
 
-No entry fails, and every entry has a timed path. An entry without one
+The rows of the four loop units, ``olt_loop_engine`` and ``olt_ctx_shared``
+include the entries of the loop clock enable, which pass with at least
++275.5 ps. The row of ``olt_lane_core`` is from its netlist before its clock
+enable became a flop and lost its entry, and ``make ports`` has not been
+run on it since. No entry fails, and every entry has a timed path. An entry without one
 fails ``make ports``. ``kill_i`` of ``olt_lane_ctx_acc`` has no entry,
 because that input only clears flags that the bank assertions read, so
 synthesis removes its logic. These are synthesized netlists without
@@ -939,7 +943,7 @@ default delays because one end is registered.
      - (a), inputs of the measurement enable chain 660 and 870
    * - Measurement enable
      - ``olt_ctx_shared.meas_en_o`` to ``olt_lane_core.meas_en_i``, on to
-       the clock gate of ``olt_lane_ctx``
+       the lane's enable flop
      - 446 to 379
      - Output 1,030, input 1,200
    * - Slot choice of GO and stop
@@ -952,15 +956,16 @@ default delays because one end is registered.
      - (a)
    * - Loop update routing
      - ``olt_loop_engine.update_o`` through ``olt_ctx_shared`` to
-       ``olt_lane_core.update_slot_i``, ``update_we_i`` and the clock gate
-       of ``olt_lane_ctx``
+       ``olt_lane_core.update_slot_i``, ``update_we_i`` and the lane's
+       enable flop
      - 138, 698 through, 73 and 364
      - Inputs 430 and 770 of ``olt_ctx_shared``, outputs 560 and 820,
        inputs 1,670 and 1,400
    * - Lane clock enable
-     - ``olt_lane_core.gate_en_o`` to the clock gate of ``olt_lane_ctx``
-     - 314 to the gate
-     - (a), output 260 for the chains through ``olt_lane_core``
+     - ``olt_lane_core.gate_en_o``, a flop, to the clock gates of
+       ``olt_lane_ctx_dyn`` and ``olt_lane_ctx_acc``
+     - a flop to the gate
+     - (a)
    * - Read-stage takes and starts
      - ``olt_lane_core`` ``take_go_o``, ``take_stop_o``, ``stage_take_o``,
        ``commit_done_o``, ``count_we_o``, ``start_done_o``,
@@ -995,7 +1000,8 @@ default delays because one end is registered.
      - ``olt_ctx_shared.dump_valid_o`` through ``olt_loop_engine.gate_en_o``
        to the gates of the four loop units
      - 126, 175 through, the gates
-     - (a) at both ends, input 550 of ``olt_loop_engine``
+     - Output 1,670 of ``olt_ctx_shared``, input 550 and output 690 of
+       ``olt_loop_engine``, input 1,530 of each loop unit
    * - CORDIC requests
      - ``olt_loop_disc.cordic_req_o`` and ``olt_lock_cn0.cordic_req_o``
        merged in ``olt_loop_engine`` to ``olt_cordic.req_i``

@@ -156,6 +156,7 @@ set port_delays {
   {olt_ctx_shared update_i in 430 "loop update of olt_loop_engine, routed on to the lanes"}
   {olt_ctx_shared update_valid_i in 770 "loop update valid of olt_loop_engine, routed on to the lanes"}
   {olt_ctx_shared dump_o out 1420 "dump queue head, into the accept of olt_loop_engine"}
+  {olt_ctx_shared dump_valid_o out 1670 "dump valid, passed on to the loop clock gates in olt_loop_engine"}
   {olt_ctx_shared epoch_drop_o out 780 "epoch drop event, into the interrupt status of olt_regs"}
   {olt_ctx_shared kill_o out 1210 "lane kill, into the read stage of olt_lane_core and olt_lane_ctx"}
   {olt_ctx_shared lane_go_o out 1130 "slot choice of GO, into the read stage of olt_lane_core"}
@@ -178,11 +179,16 @@ set port_delays {
   {olt_loop_engine commit_taken_o out 1140 "commit taken, into the flags of olt_ctx_shared"}
   {olt_loop_engine cordic_req_o out 870 "merged CORDIC request, into the first stage of olt_cordic"}
   {olt_loop_engine dump_ready_o out 1350 "dump ready, into the dump queue of olt_ctx_shared"}
+  {olt_loop_engine gate_en_o out 690 "loop clock enable formed from dump_valid_i, into the gates of the loop units"}
   {olt_loop_engine integ_o out 850 "integrator state with its reseed, into olt_loop_filter"}
+  {olt_cordic gate_en_i in 1530 "loop clock enable of olt_loop_engine, into the clock gate at its tree root"}
   {olt_cordic req_i in 1350 "CORDIC request, merged in olt_loop_engine from olt_loop_disc and olt_lock_cn0"}
+  {olt_loop_disc gate_en_i in 1530 "loop clock enable of olt_loop_engine, into the clock gate at its tree root"}
   {olt_loop_disc cordic_req_o out 1280 "CORDIC request, merged in olt_loop_engine"}
+  {olt_lock_cn0 gate_en_i in 1530 "loop clock enable of olt_loop_engine, into the clock gate at its tree root"}
   {olt_lock_cn0 cn0_window_i in 1330 "C/N0 window read from the configuration in olt_loop_engine"}
   {olt_lock_cn0 cordic_req_o out 1160 "CORDIC request, merged in olt_loop_engine"}
+  {olt_loop_filter gate_en_i in 1530 "loop clock enable of olt_loop_engine, into the clock gate at its tree root"}
   {olt_loop_filter integ_i in 1370 "integrator state with its reseed from olt_loop_engine"}
   {olt_loop_filter carr_apply_o out 1060 "carrier apply, into the update of olt_loop_engine"}
   {olt_loop_filter code_apply_o out 1060 "code apply, into the update of olt_loop_engine"}
