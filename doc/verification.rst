@@ -89,8 +89,9 @@ dumps, measurement entries and merges at the ports.
 
    * - Behaviour
      - Tests
-   * - Refusals and reset values of the tracking registers
-     - ``regs_refused``, ``regs_reset``
+   * - Refusals, reset values and ``paddr_i`` bits 1:0 of the tracking
+       registers
+     - ``regs_refused``, ``regs_reset``, ``regs_byte_offsets``
    * - Dumps on LFSR codes, memory codes with a secondary code, BOC(1,1)
        and spacings 1 to 40
      - ``top_track``, ``top_short_boundary``, ``top_memcode_rewind``,
@@ -1264,6 +1265,21 @@ these runs is compared with the model, so a pass includes that comparison.
        is lost.
      - CI
      - Pass, seed 1
+   * - ``regs_byte_offsets``
+     - Every register of 0x000 to 0x7FF read with ``paddr_i`` bits 1:0 at 1,
+       2 and 3 must answer without ``PSLVERR`` and with the value of the
+       aligned read just before it, first after reset and again with the
+       read-write registers written. Each read-write register written at
+       bits 1:0 of 1 to 3 must read back as the aligned write of the same
+       value. The mapped descriptor words of one channel and two code SRAM
+       words are read the same way, and one of each is written at every
+       byte offset. A channel then tracks a 511-chip memory code, and after each
+       of six dumps ``LATENCY_MAX`` is read at one byte offset (all four in
+       turn), where it must give the merge latency from the probe, and
+       again at the next offset, where the read-clear must give 0.
+     - CI
+     - Pass, seed 1 (152,319 cycles, six dumps matched, a latency of 7
+       frames after each)
    * - ``top_track``
      - One C/A channel end to end: descriptor, ``GO``, dumps and one
        measurement record against the model, latency, ``LATENCY_MAX``,

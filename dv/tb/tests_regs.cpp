@@ -402,10 +402,273 @@ void test_regs_w1c(Harness& harness, const RunOptions& options) {
   }
 }
 
+// Every register of 0x000 to 0x7FF, read-only ones included, in the order of the register map
+std::vector<uint32_t> low_registers() {
+  std::vector<uint32_t> regs = {0x000, 0x004, 0x008, 0x00C, 0x010, 0x100, 0x104, 0x108, 0x110, 0x114, 0x118, 0x11C};
+  for (uint32_t addr = 0x120; addr <= 0x13C; addr += 4) regs.push_back(addr);
+  for (uint32_t ring : {kDumpRing, kMeasRing}) {
+    for (uint32_t offset = 0x00; offset <= 0x20; offset += 4) regs.push_back(ring + offset);
+  }
+  for (uint32_t base : kFrontEnd) {
+    for (uint32_t offset : kFrontEndOffsets) regs.push_back(base + offset);
+  }
+  for (uint32_t addr = 0x500; addr <= 0x5C8; addr += 4) {
+    bool mapped = addr <= 0x564 || (addr >= 0x570 && addr <= 0x584) || (addr >= 0x590 && (addr & 0xF) != 0xC);
+    if (mapped) regs.push_back(addr);
+  }
+  for (uint32_t vector : {kChActive, kChPool, kChLate, kChRefused}) {
+    for (int word = 0; word < 3; word++) regs.push_back(vector + 4 * word);
+  }
+  regs.push_back(kLatencyMax);
+  regs.push_back(kLoopDropCount);
+  return regs;
+}
+
+// Read each register at bits 1:0 = 0, then 1, 2 and 3, with nothing running in between
+int sweep_byte_offsets(Harness& harness, const char* when) {
+  ApbDriver& apb = harness.apb;
+  int nonzero = 0;
+  for (uint32_t addr : low_registers()) {
+    ApbResult aligned = apb.transfer(false, addr, 0);
+    if (aligned.slverr) harness.log.error("%s: read 0x%03x refused", when, addr);
+    nonzero += aligned.rdata != 0;
+    for (uint32_t low = 1; low < 4; low++) {
+      ApbResult other = apb.transfer(false, addr | low, 0);
+      if (other.slverr || other.rdata != aligned.rdata) {
+        harness.log.error("%s: read 0x%03x gave 0x%08x%s, read 0x%03x gave 0x%08x", when, addr | low, other.rdata,
+                          other.slverr ? " with PSLVERR" : "", addr, aligned.rdata);
+      }
+    }
+  }
+  harness.log.info("%s: %zu registers read at four byte offsets, %d of them nonzero", when, low_registers().size(),
+                   nonzero);
+  return nonzero;
+}
+
+// Two legal values of a read-write register, told apart by what reads back
+struct WriteCase {
+  uint32_t addr;
+  uint32_t first;
+  uint32_t second;
+};
+
+std::vector<WriteCase> write_cases() {
+  std::vector<WriteCase> cases = {
+      {kIrqEnable, 0x1555, 0x2AAA},
+      {kEpochStartLo, 0x12345678, 0x9ABCDEF0},
+      {kEpochStartHi, 0x1, 0xFEDC},
+      {kEpochPeriod, 400000, 40000000},
+      {kPpsStartLo, 0x0BADCAFE, 0x7654321},
+      {kPpsStartHi, 0x3, 0x80},
+      {kPpsPeriod, 1234, 40000000},
+      {kPpsWidth, 100, 480000},
+  };
+  for (uint32_t ring : {kDumpRing, kMeasRing}) {
+    cases.push_back({ring + kRingBaseLo, 0x00001000, 0xFFFFFFC0});
+    cases.push_back({ring + kRingBaseHi, 0x12, 0xFF});
+    cases.push_back({ring + kRingSize, 65535, 16});
+    cases.push_back({ring + kRingRdIdx, 3, 15});
+    cases.push_back({ring + kRingCtrl, 0x0300, 0xFF00});
+    cases.push_back({ring + kRingIrqTimeout, 0xDEADBEEF, 0x1234});
+  }
+  const uint32_t thresholds[2] = {40u | 100u << 10 | 170u << 20, 20u | 50u << 10 | 90u << 20};
+  for (uint32_t base : kFrontEnd) {
+    cases.push_back({base + 0x00, 0x0A01, 0x1800});
+    cases.push_back({base + 0x10, 0x0ABC0000, 0x01230001});
+    cases.push_back({base + 0x14, 0x1234, 0x00FF});
+    for (uint32_t notch : {0x20u, 0x30u}) {
+      cases.push_back({base + notch, 0x0302, 0x0800});
+      cases.push_back({base + notch + 0x4, 0x00AB, 0x1234});
+      cases.push_back({base + notch + 0x8, 0x123456, 0xFEDCBA});
+    }
+    cases.push_back({base + 0x40, thresholds[0], thresholds[1]});
+    cases.push_back({base + 0x50, 1, 0});
+  }
+  std::vector<WriteCase> acquisition = {
+      {0x504, 0x0530, 0x2F7F},
+      {0x508, 511, 10230},
+      {0x50C, 0x00090110, 0x000E3FFF},
+      {0x510, 0x000501FF, 0x3FFF3FFF},
+      {0x514, 0x00010000, 0x000D1B00},
+      {0x518, 0x00000001, 0x1FFE1FFF},
+      {0x51C, 0x01000000, 0xFF000000},
+      {0x520, 0x0D182A99, 0x80000000},
+      {0x524, 0x00000100, 0xFFFFFF00},
+      {0x528, 0x00002000, 0xFFFFE000},
+      {0x52C, 3u | 1u << 8 | 2u << 16, 128u | 10u << 8 | 16u << 16},
+      {0x530, 0x30u | 3u << 16, 0xFFFFu | 0x7Fu << 16},
+      {0x534, 1u | 15u << 4 | 3u << 16, 1024u << 4 | 31u << 16},
+      {0x538, 1u << 8 | 2u << 16, 20u << 8 | 40u << 16 | 3u << 24 | 1u << 27},
+  };
+  cases.insert(cases.end(), acquisition.begin(), acquisition.end());
+  for (uint32_t addr = 0x53C; addr <= 0x564; addr += 4) cases.push_back({addr, 0x13579BDF ^ addr, 0x2468ACE0 ^ addr});
+  for (int word = 0; word < 3; word++) cases.push_back({kChPool + 4 * word, 0x00000003u << word, 0x80000000u >> word});
+  return cases;
+}
+
+// Write at bits 1:0 = 1, 2 and 3 and read back where the aligned write of the same value reads back
+void write_byte_offsets(Harness& harness) {
+  ApbDriver& apb = harness.apb;
+  int checked = 0;
+  for (const WriteCase& item : write_cases()) {
+    apb.write(item.addr, item.second);
+    uint32_t second = apb.read(item.addr);
+    apb.write(item.addr, item.first);
+    uint32_t first = apb.read(item.addr);
+    if (first == second) {
+      harness.log.error("register 0x%03x reads 0x%08x after both of its values, the case cannot fail", item.addr,
+                        first);
+      continue;
+    }
+    for (uint32_t low = 1; low < 4; low++) {
+      ApbResult write = apb.transfer(true, item.addr | low, item.second);
+      uint32_t got = apb.read(item.addr);
+      if (write.slverr || got != second) {
+        harness.log.error("write 0x%03x = 0x%08x%s, then 0x%03x reads 0x%08x, expected 0x%08x", item.addr | low,
+                          item.second, write.slverr ? " refused" : "", item.addr, got, second);
+      }
+      apb.write(item.addr, item.first);
+      checked++;
+    }
+  }
+  harness.log.info("%d writes at byte offsets 1 to 3 checked", checked);
+}
+
+// Descriptor words of one channel and two code SRAM words, beyond the registers, at the four byte offsets
+void sweep_descriptor_and_code(Harness& harness, uint64_t seed) {
+  ApbDriver& apb = harness.apb;
+  std::mt19937 rng(static_cast<uint32_t>(seed));
+  const int c = 7;
+  std::vector<uint32_t> addrs;
+  for (const DescField& field : kDescFields) {
+    apb.write(desc(c, field.offset), legal_value(field.offset, rng));
+    addrs.push_back(desc(c, field.offset));
+  }
+  addrs.push_back(desc(c, kChCtrl));
+  for (uint32_t word : {0u, 16383u}) {
+    apb.write(kCodeRam + 4 * word, rng());
+    addrs.push_back(kCodeRam + 4 * word);
+  }
+  for (uint32_t addr : addrs) {
+    uint32_t aligned = apb.read(addr);
+    for (uint32_t low = 1; low < 4; low++) {
+      ApbResult other = apb.transfer(false, addr | low, 0);
+      if (other.slverr || other.rdata != aligned) {
+        harness.log.error("read 0x%05x gave 0x%08x%s, read 0x%05x gave 0x%08x", addr | low, other.rdata,
+                          other.slverr ? " with PSLVERR" : "", addr, aligned);
+      }
+    }
+  }
+
+  // Write START_FRAC and a code SRAM word at each byte offset
+  for (uint32_t addr : {desc(c, 0x2C), kCodeRam + 4 * 16383}) {
+    for (uint32_t low = 1; low < 4; low++) {
+      uint32_t value = rng();
+      ApbResult write = apb.transfer(true, addr | low, value);
+      uint32_t got = apb.read(addr);
+      if (write.slverr || got != value) {
+        harness.log.error("write 0x%05x = 0x%08x%s, then 0x%05x reads 0x%08x", addr | low, value,
+                          write.slverr ? " refused" : "", addr, got);
+      }
+    }
+  }
+  harness.log.info("%zu descriptor and code SRAM words read at four byte offsets", addrs.size());
+}
+
+// A memory code of 511 chips at 10.23 Mcps on band 0, so that a code period takes about 2,000 frames
+int add_fast_memory_code(Harness& harness, uint64_t seed) {
+  olt_model::SatelliteConfig sat;
+  sat.id = int(seed);
+  sat.band = 0;
+  sat.kind = olt_model::CodeKind::kMemory;
+  sat.code_len = 511;
+  sat.chip_rate = 10.23e6;
+  sat.memory_seed = seed;
+  sat.cn0_dbhz = 50.0;
+  sat.doppler_hz = 700.0;
+  sat.code_phase_chips = 200.5;
+  return harness.generator.add_satellite(sat);
+}
+
+// LATENCY_MAX and the rest of 0x000 to 0x7FF answer with paddr bits 1:0 ignored, read-clear included
+void test_regs_byte_offsets(Harness& harness, const RunOptions& options) {
+  harness.hard_reset();
+  ApbDriver& apb = harness.apb;
+
+  // Read every register after reset
+  harness.log.info("reads after reset");
+  sweep_byte_offsets(harness, "after reset");
+
+  // Write the read-write registers at each byte offset, then read every register again with them set
+  harness.log.info("writes at byte offsets");
+  write_byte_offsets(harness);
+  int nonzero = sweep_byte_offsets(harness, "with registers written");
+  if (nonzero < int(write_cases().size())) {
+    harness.log.error("only %d registers read nonzero after %zu were written nonzero", nonzero, write_cases().size());
+  }
+
+  sweep_descriptor_and_code(harness, options.seed);
+
+  // Start one tracking channel, so that LATENCY_MAX holds a latency after each dump
+  harness.log.info("LATENCY_MAX after dumps of a tracking channel");
+  harness.restart_model();
+  int sat = add_fast_memory_code(harness, 77);
+  bring_up(harness);
+  harness.load_memory_code(2, harness.generator.primary_code(sat));
+  harness.enable_time_base();
+  const int c = 14;
+  uint64_t start = harness.current_frame() + 400;
+  olt_model::Descriptor desc = harness.generator.descriptor_for(sat, start, 2);
+  desc.update.int_len = 1;
+  desc.update.spacing = 2;
+  desc.update.code_mode = true;
+  desc.update.loop = default_loop_config();
+  harness.write_descriptor(c, desc);
+  expect_true(harness, harness.go(c), "go refused");
+  std::vector<uint64_t> dumps =
+      predict_dumps(start, desc.start.start_chip, desc.start.start_frac, desc.update.code_rate, 511, 0, 1, 6);
+  expect_eq(harness, apb.read(kLatencyMax | 3), 0, "LATENCY_MAX at 0x633 before the first dump");
+
+  // Read each dump's latency at one byte offset, then again at the next, which the read has cleared
+  for (size_t k = 0; k < dumps.size(); k++) {
+    while (harness.current_frame() < dumps[k] + 200) harness.run_frames(50);
+    uint64_t want = 0;
+    for (const ProbeEvent& event : harness.probe.events[c]) {
+      if (event.count > dumps[k] && event.count <= dumps[k] + 150) {
+        want = event.count + 1 - dumps[k];
+        break;
+      }
+    }
+    if (want == 0) harness.log.error("no merge seen for the dump at %llu", (unsigned long long)dumps[k]);
+    uint32_t low = uint32_t(k + 1) % 4;
+    ApbResult read = apb.transfer(false, kLatencyMax | low, 0);
+    ApbResult again = apb.transfer(false, kLatencyMax | ((low + 1) % 4), 0);
+    harness.log.info("dump at %llu: merge latency %llu frames, 0x%03x read %u%s, 0x%03x read %u%s",
+                     (unsigned long long)dumps[k], (unsigned long long)want, kLatencyMax | low, read.rdata,
+                     read.slverr ? " with PSLVERR" : "", kLatencyMax | ((low + 1) % 4), again.rdata,
+                     again.slverr ? " with PSLVERR" : "");
+    if (read.slverr || read.rdata != want) {
+      harness.log.error("LATENCY_MAX read at 0x%03x: 0x%x%s, expected %llu", kLatencyMax | low, read.rdata,
+                        read.slverr ? " with PSLVERR" : "", (unsigned long long)want);
+    }
+    if (again.slverr || again.rdata != 0) {
+      harness.log.error("LATENCY_MAX read again at 0x%03x: 0x%x%s, expected 0 after the read-clear",
+                        kLatencyMax | ((low + 1) % 4), again.rdata, again.slverr ? " with PSLVERR" : "");
+    }
+  }
+  harness.settle_and_check();
+  if (harness.matched_dumps[c].size() < dumps.size()) {
+    harness.log.error("channel %d: %zu dump records matched, expected %zu", c, harness.matched_dumps[c].size(),
+                      dumps.size());
+  }
+}
+
 }  // namespace
 
 void register_reg_tests(std::vector<TestCase>& tests) {
   tests.push_back({"regs_reset", 400000, test_regs_reset, "reset values, read-write registers, code SRAM window"});
   tests.push_back({"regs_refused", 200000, test_regs_refused, "PSLVERR cases with no state change"});
   tests.push_back({"regs_w1c", 400000, test_regs_w1c, "SLIP cleared in the cycle of a new slip stays set"});
+  tests.push_back({"regs_byte_offsets", 400000, test_regs_byte_offsets,
+                   "paddr bits 1:0 ignored by every register of 0x000 to 0x7FF, LATENCY_MAX read-clear included"});
 }

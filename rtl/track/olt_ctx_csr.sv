@@ -205,7 +205,7 @@ module olt_ctx_csr
         default: flat = '0;
       endcase
       padded = (3 * 32)'(flat);
-      if (csr_addr[7:0] == OffsetLatencyMax) begin
+      if (csr_addr[7:2] == OffsetLatencyMax[7:2]) begin
         csr_err_now    = csr_req_i.write;
         latency_read_o = !csr_req_i.write;
         csr_rdata_now  = 32'(latency_max_i);
