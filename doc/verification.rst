@@ -2152,6 +2152,38 @@ time in three runs with the bench already built (2.7 s to 3.1 s of CPU
 time), under ``taskset -c 0,1`` on a loaded machine. The cases share the
 bench of ``acq_test``, so they add no build to CI.
 
+Two cases of ``acq_test`` check a rule of the code and of detection against
+the NumPy grid of ``acq_model.py``, whose LFSR steps the low ``N`` bits of
+the state and the taps and whose ``DETECT`` needs a nonzero peak 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 12 28
+
+   * - Test
+     - What it checks
+     - Suite
+     - Status
+   * - ``lfsr_upper``
+     - A 511-chip search of a 9-stage LFSR with taps 0x2B10 and ``INIT``
+       0x07FF, whose bits above the stage count hold an odd parity of
+       ``INIT & taps`` (bit 9). The case checks on the model that the code
+       equals the one without the upper bits and differs from one whose
+       first feedback takes them. Peaks, floor, capture, ``DETECT``, the
+       hand-off's start chip and LFSR states against the model, and the
+       peak within half a chip and 250 Hz of truth
+     - CI (``acq_test``)
+     - Pass (``NOISE_FLOOR`` 560, peak 0 at phase 245)
+   * - ``empty_grid``
+     - The stimulus of ``acq_empty_grid`` on the unit bench (``SHIFT`` 7,
+       ``RESAMPLE_RATE`` 2\ :sup:`31`, 3 bins, 1 x 2 periods, ``THRESH``
+       2.0, a hand-off pool): an empty grid against the model, ``STATUS``
+       bits 6:0 reading ``DONE`` alone, no hand-off presented and no
+       hand-off failure. Every other case of ``acq_test`` also checks that
+       a search without ``DETECT`` presents no hand-off.
+     - CI (``acq_test``)
+     - Pass
+
 Acquisition at the top level
 ----------------------------
 
@@ -2305,6 +2337,34 @@ takes about 6.5 million cycles with its 10 ms capture, and eight PRNs took
        the hand-off made despite the restart (``STATUS.HO_DONE`` expected
        set) and the gap counted by sample count (the design ends the
        search before the model's last capture closes).
+   * - ``acq_empty_grid``
+     - A signal on band 0 searched with ``SHIFT`` 7, ``HO_EN``, a 511-chip
+       LFSR code, ``RESAMPLE_RATE`` 2\ :sup:`31`, 3 bins, ``COH_LEN`` 1,
+       ``NCOH`` 2, ``THRESH`` 2.0 and one pooled channel. Two frames of at
+       most 9 go into each output sample, so every snapshot sample
+       requantizes to 0 and the grid is empty. The model's peak 0 and floor
+       must be 0 and it must not detect. Result registers against the model
+       and NumPy, ``ACQ_STATUS`` bits 6:0 reading ``DONE`` alone,
+       ``HANDOFF_FAIL`` clear, the channel idle and still pooled, and no
+       dump record from it in the 9,000 frames after the search.
+     - CI
+     - Pass, seed 1 (645,787 cycles). ``ACQ_STATUS`` reads 0x0002.
+   * - ``acq_lfsr_upper``
+     - A 511-chip LFSR search whose one-stage LFSR 2 has taps 0x1293 and
+       ``INIT`` 0x2481, so that ``INIT & taps`` holds bit 7 above the stage.
+       By the specification its state stays 1 and the code is LFSR 1
+       inverted, and the test's own generator of the rule makes the
+       signal. Result registers against the model and NumPy, hand-off
+       descriptor words against the model, ``LFSR2_STATE`` of the started
+       channel equal to 1, the start phase within half a chip of truth, and
+       three dumps with the code rate held (``INT_LEN`` 4) bit for bit, with
+       the prompt's magnitude over them more than twice the very early's
+       and the very late's. A feedback that takes the upper bits changes
+       every chip from chip 1 on, which shifts every grid magnitude
+       slightly and gives a hand-off state of 0.
+     - CI
+     - Pass, seeds 1 and 2 (945,134 and 937,478 cycles). Start chips 327
+       and 490, start phase -0.024 and +0.171 chip from truth.
    * - ``top_time_stop_phase``
      - ``CTRL.ENABLE`` cleared 1 to 11 cycles after a band-0 strobe, each
        time after 300 frames, and set again: no design assertion, a

@@ -168,7 +168,7 @@ beyond the grid's are allowed in both cases.
 
 Detection is decided on the refined peak 0:
 
-``DETECT = (PEAK0_MAG x 16 >= THRESH x FLOOR)``
+``DETECT = (PEAK0_MAG > 0 and PEAK0_MAG x 16 >= THRESH x FLOOR)``
 
 BOC searches
 ~~~~~~~~~~~~

@@ -316,7 +316,9 @@ AcqResult acq_search_run(const AcqConfig& config, const std::vector<AcqCapture>&
     }
     first = false;
   }
-  result.detect = uint64_t(result.peaks[0].mag) * 16 >= uint64_t(config.thresh) * result.floor;
+  // Require energy in peak 0 as well, so an empty grid (0 >= 0) does not detect (Acquisition, Refinement)
+  result.detect = result.peaks[0].mag > 0 &&
+                  uint64_t(result.peaks[0].mag) * 16 >= uint64_t(config.thresh) * result.floor;
   return result;
 }
 

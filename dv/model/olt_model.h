@@ -315,6 +315,7 @@ struct SatelliteConfig {
   double chip_rate = 1.023e6;     // memory codes only
   bool boc = false;
   uint64_t memory_seed = 1;       // memory codes only
+  std::vector<uint8_t> chips;     // memory codes only: the primary code, drawn from memory_seed when empty
   std::vector<uint8_t> secondary; // optional secondary code bits
   double cn0_dbhz = 45.0;
   double doppler_hz = 0.0;

@@ -39,7 +39,8 @@ int SignalGenerator::add_satellite(const SatelliteConfig& sat) {
     codes_.push_back(ca_code(s.id));
   } else {
     if (s.code_len < 1 || s.code_len > 10230) throw std::out_of_range("memory code length");
-    codes_.push_back(memory_code(s.memory_seed, s.code_len));
+    if (!s.chips.empty() && int(s.chips.size()) != s.code_len) throw std::invalid_argument("primary code length");
+    codes_.push_back(s.chips.empty() ? memory_code(s.memory_seed, s.code_len) : s.chips);
   }
   sats_.push_back(s);
   return static_cast<int>(sats_.size()) - 1;

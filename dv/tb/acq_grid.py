@@ -120,7 +120,7 @@ def search(params, capture, captures, run):
     peaks = [best] + peaks[1:]
     while len(peaks) < 4:
         peaks.append(dict(phase=0, bin=0, freq=0, mag=0))
-    detect = int(peaks[0]["mag"] * 16 >= params["thresh"] * floor)
+    detect = model.detect(peaks[0]["mag"], params["thresh"], floor)
     return peaks, floor, detect, best_capture
 
 

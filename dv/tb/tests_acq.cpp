@@ -879,6 +879,179 @@ void test_handoff_apb_race(Harness& harness, const RunOptions& options) {
   expect_true(harness, failed_runs > 0, "no race placed the pool write before the hand-off took the free channels");
 }
 
+// Chips of an LFSR code by the rule of the interface specification, stepping the low N bits only
+std::vector<uint8_t> lfsr_code(const std::array<LfsrConfig, 2>& lfsr, int length) {
+  std::array<uint32_t, 2> state{lfsr[0].init, lfsr[1].init};
+  std::vector<uint8_t> chips(length);
+  for (int k = 0; k < length; k++) {
+    int chip = 0;
+    for (int j = 0; j < 2; j++) {
+      const LfsrConfig& l = lfsr[j];
+      uint32_t mask = (1u << l.stages) - 1;
+      if (k > 0 && l.reset_chip != 0 && k == l.reset_chip) {
+        state[j] = l.init;
+      } else if (k > 0) {
+        state[j] = ((state[j] << 1) | uint32_t(__builtin_parity(state[j] & l.taps & mask))) & mask;
+      }
+      chip ^= int(state[j] >> (l.stages - 1)) & 1;
+    }
+    chips[k] = uint8_t(chip);
+  }
+  return chips;
+}
+
+// The 511-chip code of a 9-stage LFSR, 1 + x^5 + x^9 from all ones, beside a second LFSR of one stage
+std::array<LfsrConfig, 2> short_lfsr(uint16_t second_taps, uint16_t second_init) {
+  std::array<LfsrConfig, 2> lfsr{};
+  lfsr[0].taps = 0x110;
+  lfsr[0].stages = 9;
+  lfsr[0].init = 0x1FF;
+  lfsr[1].taps = second_taps;
+  lfsr[1].stages = 1;
+  lfsr[1].init = second_init;
+  return lfsr;
+}
+
+// A signal of the given chips at 10.23 Mcps on band 0, as a memory code of the generator
+int add_chips_signal(Harness& harness, const std::vector<uint8_t>& chips, double doppler, double cn0, double phase) {
+  SatelliteConfig sat;
+  sat.id = 101;
+  sat.band = 0;
+  sat.kind = CodeKind::kMemory;
+  sat.code_len = int(chips.size());
+  sat.chip_rate = kShortRate;
+  sat.chips = chips;
+  sat.cn0_dbhz = cn0;
+  sat.doppler_hz = doppler;
+  sat.code_phase_chips = phase;
+  sat.carrier_phase_cycles = 0.3;
+  return harness.generator.add_satellite(sat);
+}
+
+// Every output sample requantizes to zero, so the grid is empty: no detection and no hand-off
+void test_empty_grid(Harness& harness, const RunOptions& options) {
+  std::array<LfsrConfig, 2> lfsr = short_lfsr(0, 0);
+  std::vector<uint8_t> chips = lfsr_code(lfsr, kShortLength);
+  add_chips_signal(harness, chips, 300.0, 55.0, 321.7);
+  bring_up(harness);
+  AcqSearch search;
+  AcqConfig& config = search.config;
+  config.code_len = kShortLength;
+  config.lfsr = lfsr;
+  config.handoff = true;
+  config.shift = 7;
+
+  // Two frames per output sample, each at most 9 after the mixer, so (s + 64) >> 7 is 0
+  config.resample_rate = 0x80000000u;
+  config.num_bins = 3;
+  config.coh_len = 1;
+  config.ncoh = 2;
+  config.thresh = 2 << 4;
+  config.excl = 2;
+  search.chip_rate = kShortRate;
+  search.bin_hz = 1000.0;
+  search.update.int_len = 1;
+  search.update.spacing = 2;
+  search.update.code_ms = 1;
+  search.update.loop = default_loop_config();
+  AcqBench bench(harness, search);
+  bench.write_capture_config();
+  harness.enable_time_base();
+  const int c = 5;
+  harness.apb.write(kChPool, 1u << c);
+
+  bench.start(search);
+  AcqOutcome outcome = bench.wait(1500000);
+  bench.check(outcome);
+  expect_true(harness, outcome.model_valid, "no model result");
+  if (!outcome.model_valid) return;
+  const AcqPeak& peak = outcome.model.peaks[0];
+  std::printf("empty grid: STATUS 0x%04x, model peak 0 p %u N %u, floor %u, detect %d\n", outcome.status, peak.p,
+              peak.mag, outcome.model.floor, int(outcome.model.detect));
+  expect_true(harness, peak.mag == 0 && outcome.model.floor == 0, "model grid not empty, the case tests nothing");
+  expect_true(harness, !outcome.model.detect, "model detects on an empty grid");
+
+  // Expect DONE alone and the pooled channel idle in the pool
+  expect_eq(harness, outcome.status & 0x7F, 0x02, "ACQ_STATUS bits 6:0, DONE without DETECT, HO_DONE or HO_OK");
+  expect_eq(harness, harness.apb.read(kIrqStatus) & kIrqHandoffFail, 0, "IRQ_STATUS.HANDOFF_FAIL");
+  expect_eq(harness, harness.apb.read(kChPool), 1u << c, "CH_POOL after the search");
+  expect_eq(harness, harness.apb.read(kChActive), 0, "CH_ACTIVE after the search");
+  expect_eq(harness, harness.apb.read(regmap::desc(c, kChCtrl)), 0, "CH_CTRL of the pooled channel");
+  bench.numpy_check(outcome, chips);
+
+  // Run past the first dump of a channel that the search might have started, a code period after its start
+  harness.run_frames(9000);
+  harness.settle_and_check();
+  expect_eq(harness, harness.received_dumps[c].size() + harness.matched_dumps[c].size(), 0,
+            "dump records of the pooled channel");
+}
+
+// A one-stage LFSR 2 whose taps and INIT carry bits above its stage, with an odd parity of INIT & taps there.
+// Its state is 1 at every chip, so the code is LFSR 1 inverted, and the hand-off must give LFSR2_STATE 1.
+void test_lfsr_upper_handoff(Harness& harness, const RunOptions& options) {
+  std::array<LfsrConfig, 2> lfsr = short_lfsr(0x1293, 0x2481);
+  std::vector<uint8_t> chips = lfsr_code(lfsr, kShortLength);
+  std::vector<uint8_t> first = lfsr_code(short_lfsr(0, 0), kShortLength);
+  int inverted = 0;
+  for (int k = 0; k < kShortLength; k++) inverted += chips[k] != first[k];
+  expect_eq(harness, inverted, kShortLength, "chips of the code inverted from LFSR 1 alone");
+  std::mt19937_64 rng(options.seed);
+  double phase = double(rng() % 480000) / 1000.0 + 15.0;
+  int sat = add_chips_signal(harness, chips, -400.0, 54.0, phase);
+  bring_up(harness);
+  AcqSearch search = short_search(0);
+  search.config.code_memory = false;
+  search.config.lfsr = lfsr;
+  search.config.handoff = true;
+  search.update.int_len = 4;
+  search.update.code_ms = 1;
+  search.update.code_mode = true;
+  search.update.loop.fli_thresh = 12000;
+  AcqBench bench(harness, search);
+  bench.write_capture_config();
+  harness.enable_time_base();
+  const int c = 23;
+  harness.apb.write(kChPool, 1u << c);
+
+  bench.start(search);
+  AcqOutcome outcome = bench.wait(1500000);
+  bench.check(outcome);
+  expect_true(harness, outcome.model_valid && outcome.model.detect, "model search did not detect the signal");
+  bench.numpy_check(outcome, chips);
+  expect_eq(harness, outcome.channel, c, "HO_CHANNEL");
+  if (outcome.channel != c) return;
+
+  // Compare the LFSR state words of the started channel with the model and the one-stage rule
+  const Descriptor& desc = outcome.descriptor;
+  int preroll = (desc.start.start_chip + kShortLength - 21) % kShortLength;
+  uint32_t state1 = harness.apb.read(regmap::desc(c, 0x14));
+  uint32_t state2 = harness.apb.read(regmap::desc(c, 0x20));
+  harness.log.info("start chip %u, state chip %d: LFSR1_STATE 0x%04x, LFSR2_STATE 0x%04x, model 0x%04x 0x%04x",
+                   desc.start.start_chip, preroll, state1, state2, desc.start.lfsr[0].state, desc.start.lfsr[1].state);
+  if (preroll == 0) harness.log.error("state chip 0 takes INIT whole, choose another code phase");
+  expect_eq(harness, desc.start.lfsr[1].state, 1, "model LFSR 2 state of a one-stage LFSR holding 1");
+  expect_eq(harness, state1, desc.start.lfsr[0].state, "LFSR1_STATE of the started channel");
+  expect_eq(harness, state2, desc.start.lfsr[1].state, "LFSR2_STATE of the started channel");
+  double error = start_error(harness, sat, desc);
+  std::printf("start phase error against truth: %+.3f chips\n", error);
+  expect_true(harness, std::fabs(error) < 0.5, "hand-off start phase more than half a chip from truth");
+
+  // Track three dumps with the code rate held, against the model, prompt above the outer taps
+  std::vector<uint64_t> dumps = predict_dumps(desc.start.start_count, desc.start.start_chip, desc.start.start_frac,
+                                              desc.update.code_rate, kShortLength, 0, desc.update.int_len, 3);
+  run_until_frame(harness, dumps[2] + 500);
+  harness.settle_and_check();
+  require_dumps(harness, c, 3);
+  std::array<double, 5> power{};
+  for (size_t k = 0; k < harness.matched_dumps[c].size() && k < 3; k++) {
+    const DumpRecord& dump = harness.matched_dumps[c][k];
+    for (int tap = 0; tap < 5; tap++) power[tap] += std::hypot(double(dump.corr[tap][0]), double(dump.corr[tap][1]));
+  }
+  std::printf("three dumps: very early %.0f, prompt %.0f, very late %.0f\n", power[0], power[2], power[4]);
+  expect_true(harness, power[2] > 2.0 * power[0] && power[2] > 2.0 * power[4], "prompt not on the peak");
+}
+
+
 }  // namespace
 
 void register_acq_tests(std::vector<TestCase>& tests) {
@@ -901,4 +1074,8 @@ void register_acq_tests(std::vector<TestCase>& tests) {
                    "time base restart between the captures of a multi-capture dwell: RESTART set, no hand-off"});
   tests.push_back({"acq_multi_dwell", 6000000, test_multi_dwell,
                    "multi-capture dwell and refinement on fresh captures against the model and NumPy, hand-off"});
+  tests.push_back({"acq_empty_grid", 1500000, test_empty_grid,
+                   "signal requantized to an empty grid: no DETECT, no hand-off, the pooled channel stays idle"});
+  tests.push_back({"acq_lfsr_upper", 3000000, test_lfsr_upper_handoff,
+                   "LFSR taps and INIT above the stage count: grid, hand-off LFSR states and tracked dumps"});
 }

@@ -235,14 +235,18 @@ package olt_acq_pkg;
     } drain_t;
   endclass
 
-  // LFSR step and output, as in the tracking channels
+  // LFSR stage mask, step and output, as in the tracking channels
+  function automatic logic [LfsrWidth-1:0] lfsr_mask(input logic [StagesWidth-1:0] stages);
+    return LfsrWidth'((15'd1 << stages) - 15'd1);
+  endfunction
+
   function automatic logic [LfsrWidth-1:0] lfsr_step(input logic [LfsrWidth-1:0] state,
                                                      input logic [LfsrWidth-1:0] taps,
                                                      input logic [StagesWidth-1:0] stages);
     logic [LfsrWidth-1:0] mask;
     logic feedback;
-    mask = LfsrWidth'((15'd1 << stages) - 15'd1);
-    feedback = ^(state & taps);
+    mask = lfsr_mask(stages);
+    feedback = ^(state & taps & mask);
     return ({state[LfsrWidth-2:0], feedback}) & mask;
   endfunction
 
@@ -258,6 +262,12 @@ package olt_acq_pkg;
     return lfsr_out(state1, cfg[0].stages) ^ lfsr_out(state2, cfg[1].stages);
   endfunction
 
+  // LFSR state of chip 0
+  function automatic logic [LfsrWidth-1:0] lfsr_init(input logic [LfsrWidth-1:0] init,
+                                                     input logic [StagesWidth-1:0] stages);
+    return init & lfsr_mask(stages);
+  endfunction
+
   // LFSR state for the chip after the given one
   function automatic logic [LfsrWidth-1:0] lfsr_advance(input logic [LfsrWidth-1:0] state,
                                                         input olt_lfsr_cfg_t cfg,
@@ -265,7 +275,7 @@ package olt_acq_pkg;
     logic unused_state;
     unused_state = ^cfg.state;
     if (next_chip == '0 || (cfg.reset_chip != '0 && next_chip == cfg.reset_chip)) begin
-      return cfg.init;
+      return lfsr_init(cfg.init, cfg.stages);
     end
     return lfsr_step(state, cfg.taps, cfg.stages);
   endfunction

@@ -165,8 +165,8 @@ module olt_acq_replica
         end else begin
           chip_q   <= '0;
           target_q <= start_half_i[HalfChipWidth-1:1];
-          state1_q <= lfsr_i[0].init;
-          state2_q <= lfsr_i[1].init;
+          state1_q <= lfsr_init(lfsr_i[0].init, lfsr_i[0].stages);
+          state2_q <= lfsr_init(lfsr_i[1].init, lfsr_i[1].stages);
           state_q  <= RepForward;
         end
       end else begin

@@ -520,11 +520,11 @@ module olt_peak
           state_q <= PkIdle;
         end
 
-        // Detection on the refined peak
+        // Detection on the refined peak, never on an empty grid
         PkDetect: begin
           if (mul_done) begin
-            result_q.detect <= ({{(ThreshWidth + 32 - NcohWidth - 4) {1'b0}}, mag_scaled} >=
-                thresh_product);
+            result_q.detect <= (result_q.peak[0].mag != '0) &&
+                ({{(ThreshWidth + 32 - NcohWidth - 4) {1'b0}}, mag_scaled} >= thresh_product);
             ack_q <= 1'b1;
             state_q <= PkIdle;
           end

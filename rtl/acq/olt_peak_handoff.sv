@@ -316,8 +316,8 @@ module olt_peak_handoff
           target_q <= (chip_q >= ChipWidth'(CodeLead)) ? chip_q - ChipWidth'(CodeLead) :
               chip_q + code_len_q - ChipWidth'(CodeLead);
           step_q <= '0;
-          state1_q <= cfg_i.lfsr[0].init;
-          state2_q <= cfg_i.lfsr[1].init;
+          state1_q <= lfsr_init(cfg_i.lfsr[0].init, cfg_i.lfsr[0].stages);
+          state2_q <= lfsr_init(cfg_i.lfsr[1].init, cfg_i.lfsr[1].stages);
           state_q <= HoLfsr;
         end
 

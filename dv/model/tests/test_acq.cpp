@@ -287,3 +287,49 @@ MODEL_TEST(acq_captures_across_restart) {
   CHECK(spanning <= 1);
   CHECK(got.back().count < got.back().first_arrival);
 }
+
+MODEL_TEST(acq_empty_grid_no_detect) {
+  // Every snapshot sample zero: every N and the floor are 0, which the threshold alone would pass
+  AcqConfig c;
+  c.code_len = 511;
+  c.lfsr[0] = LfsrConfig{0x110, 9, 0x1FF, 0, 0};
+  c.lfsr[1] = LfsrConfig{0, 1, 0, 0, 0};
+  c.num_bins = 3;
+  c.coh_len = 1;
+  c.ncoh = 2;
+  c.thresh = 2 << 4;
+  AcqCapture capture;
+  capture.samples.assign(size_t(c.periods_per_capture() * c.coherent_samples()), AcqSample{});
+  AcqResult result = acq_search(c, capture, nullptr);
+  CHECK(!result.peaks.empty());
+  if (result.peaks.empty()) return;
+  CHECK_EQ(result.peaks[0].mag, 0u);
+  CHECK_EQ(result.floor, 0u);
+  CHECK(!result.detect);
+
+  // One nonzero sample gives energy, and a threshold of 0 then detects
+  capture.samples[7].i = 1;
+  c.thresh = 0;
+  result = acq_search(c, capture, nullptr);
+  CHECK(result.peaks[0].mag > 0);
+  CHECK(result.detect);
+}
+
+MODEL_TEST(acq_replica_bits_above_stages) {
+  // Taps and INIT bits above nine stages, with INIT & taps odd there, leave the replica alone
+  AcqConfig clean;
+  clean.code_len = 511;
+  clean.lfsr[0] = LfsrConfig{0x110, 9, 0x1FF, 0, 0};
+  clean.lfsr[1] = LfsrConfig{0x1, 1, 0x1, 0, 0};
+  AcqConfig upper = clean;
+  upper.lfsr[0].taps = 0x2B10;
+  upper.lfsr[0].init = 0x07FF;
+  upper.lfsr[1].taps = 0x1293;
+  upper.lfsr[1].init = 0x2481;
+  std::vector<int8_t> want = acq_replica(clean, nullptr);
+  std::vector<int8_t> got = acq_replica(upper, nullptr);
+  CHECK(got == want);
+
+  // The one-stage LFSR holds 1, so the hand-off state of any chip after chip 0 is 1
+  for (int chip : {1, 2, 200, 510}) CHECK_EQ(int(lfsr_state_at(upper.lfsr[1], 511, chip)), 1);
+}

@@ -33,6 +33,21 @@ def ca_code(prn):
     return np.array(chips, dtype=np.int64), np.array(g1_out, dtype=np.int64)
 
 
+def lfsr_step(state, cfg):
+    """One step of an N-stage LFSR on the low N bits of state and taps, 0 outside 1 to 14 stages."""
+    stages = cfg["stages"]
+    if not 1 <= stages <= 14:
+        return 0
+    mask = (1 << stages) - 1
+    feedback = bin(state & cfg["taps"] & mask).count("1") & 1
+    return ((state << 1) | feedback) & mask
+
+
+def lfsr_output(state, cfg):
+    stages = cfg["stages"]
+    return (state >> (stages - 1)) & 1 if 1 <= stages <= 14 else 0
+
+
 def lfsr_chips(cfg, length):
     """Chips of a code defined by two LFSRs, as the channels define them."""
     states = [c["init"] for c in cfg]
@@ -43,10 +58,8 @@ def lfsr_chips(cfg, length):
                 if k == c.get("reset_chip", 0) and k != 0:
                     states[i] = c["init"]
                 else:
-                    feedback = bin(states[i] & c["taps"]).count("1") & 1
-                    states[i] = ((states[i] << 1) | feedback) & ((1 << c["stages"]) - 1)
-        chips.append(((states[0] >> (cfg[0]["stages"] - 1)) & 1) ^
-                     ((states[1] >> (cfg[1]["stages"] - 1)) & 1))
+                    states[i] = lfsr_step(states[i], c)
+        chips.append(lfsr_output(states[0], cfg[0]) ^ lfsr_output(states[1], cfg[1]))
     return np.array(chips, dtype=np.int64)
 
 
@@ -58,9 +71,13 @@ def lfsr_state_at(cfg, chip):
             if c.get("reset_chip", 0) and k == c["reset_chip"]:
                 states[i] = c["init"]
             else:
-                feedback = bin(states[i] & c["taps"]).count("1") & 1
-                states[i] = ((states[i] << 1) | feedback) & ((1 << c["stages"]) - 1)
+                states[i] = lfsr_step(states[i], c)
     return states
+
+
+def detect(peak_mag, thresh, floor):
+    """DETECT of the refined peak 0, which an empty grid never gives."""
+    return int(peak_mag > 0 and peak_mag * 16 >= thresh * floor)
 
 
 def ca_lfsr_config(prn):

@@ -236,11 +236,14 @@ def check_search(chk, search, capture, regs, captures, handoff, lead, pool_chann
     got_count = regs[0x578] | (regs[0x57C] << 32)
     chk.check(got_count == cap_count and regs[0x580] == cap_frac,
               f"capture count {got_count}/{regs[0x580]} expected {cap_count}/{cap_frac}")
-    detect = peaks[0]["mag"] * 16 >= search.thresh * floor
+    detect = model.detect(peaks[0]["mag"], search.thresh, floor)
     status = regs[0x570]
     chk.check(((status >> 4) & 1) == detect, f"detect {(status >> 4) & 1} expected {int(detect)}")
     chk.check(((status >> 15) & 1) == int(restarted),
               f"restart status {(status >> 15) & 1} expected {int(restarted)}")
+    if not detect:
+        chk.check(handoff is None and (status >> 5) & 3 == 0,
+                  f"no hand-off without a detection (status 0x{status:x})")
     if search.ho_en and detect and restarted:
         chk.check(handoff is None and (status >> 5) & 3 == 0,
                   f"no hand-off after the restart (status 0x{status:x})")
@@ -437,6 +440,85 @@ def test_start_stopped(binary, workdir):
     return chk.failures
 
 
+def test_lfsr_upper(binary, workdir):
+    """An LFSR search whose taps and INIT have bits above the stage count, which must not count."""
+    chk = Checker("lfsr_upper")
+    # Above bit 8: taps 13, 11 and 9, INIT 10 and 9, so INIT & taps holds bit 9 alone (odd)
+    lfsr = [dict(taps=0x2B10, stages=9, init=0x07FF, reset_chip=0),
+            dict(taps=0, stages=1, init=0, reset_chip=0)]
+    chips = model.lfsr_chips(lfsr, 511)
+    clean, _ = model.glonass_code()
+    chk.check(np.array_equal(chips, model.lfsr_chips(clean, 511)),
+              "code equal to that of the same LFSR without the upper bits")
+
+    # Check that upper bits in the first feedback give another code, or the case proves nothing
+    state = lfsr[0]["init"]
+    wrong = []
+    for k in range(511):
+        if k:
+            feedback = bin(state & lfsr[0]["taps"]).count("1") & 1
+            state = ((state << 1) | feedback) & 0x1FF
+        wrong.append((state >> 8) & 1)
+    chk.check(not np.array_equal(chips, np.array(wrong)),
+              "upper bits in the feedback change the code")
+
+    search = Search("lfsr_upper", workdir, 511, lfsr, chips, 0.511e6, 5, 1, 2)
+    code_phase, doppler = 388.2, 760.0
+    n = samples_needed(search, 1) + 1_000_000
+    path = os.path.join(workdir, "lfsr_upper.bin")
+    print(f"[{search.name}] generating {n} samples", flush=True)
+    model.make_signal(path, n, chips, 0.511e6, code_phase, doppler, 48.0, 24)
+    lines = search.writes() + ["pool 8", "start", "wait_done"] + [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 10_000_000)
+    chk.check(rc == 0, f"bench exit {rc}")
+    if rc != 0:
+        print(log[-2000:])
+        return chk.failures
+    regs, captures, handoff, done, lead = parse(log)
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    check_search(chk, search, capture, regs, captures, handoff, lead, 8)
+    chk.check((regs[0x570] >> 4) & 1 and handoff is not None, "detected and handed off")
+    rate = 0.511e6 * (1 + doppler / model.L1_HZ) / model.FS
+    good, err, ferr = truth_check(chk, search, regs, code_phase, rate, doppler)
+    chk.check(good, f"found the signal, phase error {err:.3f} chip, frequency error {ferr:.0f} Hz")
+    os.remove(path)
+    return chk.failures
+
+
+def test_empty_grid(binary, workdir):
+    """A signal that requantizes to zero in every output sample: no detection, no hand-off."""
+    chk = Checker("empty_grid")
+    lfsr, chips = model.glonass_code()
+    search = Search("empty_grid", workdir, 511, lfsr, chips, 10.23e6, 3, 1, 2, thresh=0x20)
+    # Two frames per output sample, each at most 9 after the mixer, so (s + 64) >> 7 is 0
+    search.resample = 1 << 31
+    search.shift = 7
+    n = samples_needed(search, 1)
+    path = os.path.join(workdir, "empty_grid.bin")
+    print(f"[{search.name}] generating {n} samples", flush=True)
+    model.make_signal(path, n, chips, 10.23e6, 123.4, 500.0, 60.0, 25)
+    lines = search.writes() + ["pool 5", "start", "wait_done", "run 200"] + \
+        [f"r {a:x}" for a in RESULT_REGS]
+    rc, log = run_bench(binary, search, path, lines, 2_000_000)
+    chk.check(rc == 0, f"bench exit {rc}")
+    if rc != 0:
+        print(log[-2000:])
+        return chk.failures
+    regs, captures, handoff, done, lead = parse(log)
+    capture = model.Capture(path, 0, search.resample, search.shift, search.code_len)
+    peaks = check_search(chk, search, capture, regs, captures, handoff, lead, 5)
+    if peaks is not None:
+        floor = model.noise_floor([np.zeros(search.two_l, dtype=np.int64)], search.two_l, 1)
+        chk.check(peaks[0]["mag"] == 0 and regs[0x574] == floor == 0,
+                  f"model grid empty (peak 0 N {peaks[0]['mag']}, NOISE_FLOOR {regs[0x574]})")
+    status = regs.get(0x570, 0)
+    chk.check(status & 0x7F == 0x02, f"status 0x{status:x}: DONE without DETECT, HO_DONE or HO_OK")
+    chk.check(handoff is None and done is not None and done.group(3) == "0",
+              "no hand-off presented and no hand-off failure event")
+    os.remove(path)
+    return chk.failures
+
+
 CONFIG_REGS = list(range(0x504, 0x568, 4))
 
 
@@ -581,7 +663,7 @@ def check_boc_runs(chk, search, path, captures, regs):
     got_count = regs[0x578] | (regs[0x57C] << 32)
     chk.check(got_count == count and regs[0x580] == frac,
               f"capture count {got_count}/{regs[0x580]} expected {count}/{frac}")
-    detect = peaks[0]["mag"] * 16 >= search.thresh * floor
+    detect = model.detect(peaks[0]["mag"], search.thresh, floor)
     chk.check(((regs[0x570] >> 4) & 1) == detect, f"detect {(regs[0x570] >> 4) & 1} expected {int(detect)}")
     chk.check(((regs[0x570] >> 7) & 1) == kept, f"kept run {(regs[0x570] >> 7) & 1} expected {kept}")
 
@@ -1021,7 +1103,8 @@ def main():
         tests = dict(refused=test_refused, code_511=test_511, soft_reset=test_srst,
                      boc=test_boc, dwell_3ms_x4=test_multi, far_bins=test_far_bins,
                      frame_12=test_frame_12, dwell_restart=test_restart,
-                     start_stopped=test_start_stopped, busy_writes=test_busy_writes)
+                     start_stopped=test_start_stopped, busy_writes=test_busy_writes,
+                     lfsr_upper=test_lfsr_upper, empty_grid=test_empty_grid)
         title = "acq_test"
         if args.mode == "peak":
             title = "acq_peak_test"
