@@ -96,6 +96,10 @@ dumps, measurement entries and merges at the ports.
        and spacings 1 to 40
      - ``top_track``, ``top_short_boundary``, ``top_memcode_rewind``,
        ``top_e1_track``, ``top_spacing``
+   * - LFSR field bits above the stage count, a secondary index at or
+       above ``SEC_LEN``
+     - ``top_lfsr_high_bits``, ``top_sec_high_start``,
+       ``top_sec_start_at_len``
    * - Every channel dumping in one sample, ``LATENCY_MAX``
      - ``top_all96``, ``top_latency_def``
    * - Commits of spacing and rates, 96 commits on one sample, writes to an
@@ -1603,6 +1607,31 @@ these runs is compared with the model, so a pass includes that comparison.
        first rewound chip, and a round on rewritten code words
      - CI
      - Pass, seeds 1 and 2. Kills mutant row 30.
+   * - ``top_lfsr_high_bits``
+     - Four LFSR channels at 0.2 chip per sample whose taps, ``INIT`` and
+       state fields carry bits above the stage count, with an odd parity of
+       their AND with the taps in the state fields (2 stages, taps 0x1292,
+       state 0x24A9, L 100, ``START_CHIP`` 50, spacing 3), in ``INIT`` at
+       chip 0, in LFSR 2's ``INIT`` at chip 0 and ``RESET_CHIP``, and in
+       every field of both LFSRs. Every dump against the model.
+     - CI
+     - Pass, seeds 1 and 2 (39,328 cycles)
+   * - ``top_sec_high_start``
+     - Two LFSR channels (5 stages, L 35, 0.2 chip per sample, spacing 27)
+       with every word of their secondary slot written, ``SEC_LEN`` 15
+       from ``START_SEC`` 689 and ``SEC_LEN`` 40 from 768 (a rewind into
+       the word before, in slot 31), run until the index has passed 1,023
+       and then ``SEC_LEN - 1``. Every dump and one measurement record
+       after the wrap at 1,024 against the model.
+     - CI
+     - Pass, seeds 1 and 2 (754,289 cycles)
+   * - ``top_sec_start_at_len``
+     - Five LFSR channels with ``START_SEC`` at or just above ``SEC_LEN``
+       (40 of 40, 16 of 15, 1 of 1, 34 of 33) whose start rewinds into one
+       or two earlier periods, and 40 of 40 without such a rewind. Every
+       dump and one measurement record against the model.
+     - CI, known issue
+     - Fails, seeds 1 and 2 (see the known issues)
    * - ``top_int_change``
      - ``INT_LEN`` from 1 to 20 without loading rates, on a 1,023-chip
        memory code at 10.23 Mcps (0.1 ms code periods): 20 dumps at

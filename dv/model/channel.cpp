@@ -30,6 +30,11 @@ int previous_secondary(int index, int length) {
   return length > 0 ? length - 1 : 1023;
 }
 
+int secondary_before(int index, int length, int periods) {
+  for (int k = 0; k < periods; ++k) index = previous_secondary(index, length);
+  return index;
+}
+
 const Options& default_options() {
   static const Options options;
   return options;
@@ -117,9 +122,6 @@ int Channel::generate_chip() {
     if (!memory_) throw std::logic_error("memory code without code memory");
     primary = memory_->primary_chip(s.mem_slot, gen_chip_);
   } else {
-    for (int k = 0; k < 2; ++k) {
-      if (s.lfsr[k].stages == 0 || s.lfsr[k].stages > 14) throw std::invalid_argument("LFSR stages outside 1 to 14");
-    }
     primary = lfsr_output(gen_state_[0], s.lfsr[0].stages) ^ lfsr_output(gen_state_[1], s.lfsr[1].stages);
   }
   int secondary = 0;
@@ -129,11 +131,17 @@ int Channel::generate_chip() {
   ++gen_chip_;
   if (gen_chip_ >= s.code_len) {
     gen_chip_ = 0;
-    gen_sec_ = next_secondary(gen_sec_, s.sec_len);
+    // Count the rewound periods back up to START_SEC, which may sit at or above SEC_LEN
+    if (gen_periods_before_ > 0) {
+      --gen_periods_before_;
+      gen_sec_ = secondary_before(s.start_sec & 0x3FF, s.sec_len, gen_periods_before_);
+    } else {
+      gen_sec_ = next_secondary(gen_sec_, s.sec_len);
+    }
   }
   for (int k = 0; k < 2; ++k) {
     const LfsrConfig& l = s.lfsr[k];
-    if (l.stages == 0) continue;
+    if (l.stages < 1 || l.stages > kMaxLfsrStages) continue;
     bool reload = gen_chip_ == 0 || (l.reset_chip != 0 && gen_chip_ == l.reset_chip);
     gen_state_[k] = reload ? l.init : lfsr_step(gen_state_[k], l.taps, l.stages);
   }
@@ -189,8 +197,8 @@ Channel::Result Channel::step(uint64_t count, const Sample& sample, bool epoch) 
     if (s.code_len == 0) throw std::invalid_argument("code length of zero");
     int64_t first = static_cast<int64_t>(s.start_chip) - kCodeLead;
     gen_chip_ = static_cast<int>(floor_mod(first, s.code_len));
-    gen_sec_ = s.start_sec & 0x3FF;
-    for (int64_t back = floor_div(first, s.code_len); back < 0; ++back) gen_sec_ = previous_secondary(gen_sec_, s.sec_len);
+    gen_periods_before_ = static_cast<int>(-floor_div(first, s.code_len));
+    gen_sec_ = secondary_before(s.start_sec & 0x3FF, s.sec_len, gen_periods_before_);
     gen_state_ = {s.lfsr[0].state, s.lfsr[1].state};
     history_.clear();
     for (int k = 0; k < kHistoryLength; ++k) history_.push_back(static_cast<uint8_t>(generate_chip()));

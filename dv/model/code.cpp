@@ -1,5 +1,6 @@
 // LFSR codes, Gold codes and code memory
 
+#include <algorithm>
 #include <stdexcept>
 
 #include "olt_model.h"
@@ -7,18 +8,21 @@
 namespace olt_model {
 
 uint16_t lfsr_step(uint16_t state, uint16_t taps, int stages) {
+  if (stages < 1 || stages > kMaxLfsrStages) return 0;
   uint32_t mask = (1u << stages) - 1;
   uint32_t s = state & mask;
-  uint32_t f = __builtin_parity(s & taps);
+  uint32_t f = __builtin_parity(s & taps & mask);
   return static_cast<uint16_t>(((s << 1) | f) & mask);
 }
 
 uint16_t lfsr_state_at(const LfsrConfig& cfg, int code_len, int chip) {
   if (chip < 0 || chip >= code_len) throw std::out_of_range("lfsr_state_at: chip outside the code");
-  uint16_t s = cfg.init;
+  // The state has as many bits as the LFSR has stages, so INIT's upper bits never reach it
+  const uint16_t init = static_cast<uint16_t>(cfg.init & ((1u << std::min<int>(cfg.stages, 16)) - 1));
+  uint16_t s = init;
   for (int k = 1; k <= chip; ++k) {
     if (cfg.reset_chip != 0 && k == cfg.reset_chip) {
-      s = cfg.init;
+      s = init;
     } else {
       s = lfsr_step(s, cfg.taps, cfg.stages);
     }

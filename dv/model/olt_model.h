@@ -239,9 +239,15 @@ constexpr uint32_t descriptor_address(int channel, int word) {
 
 // LFSR functions
 
-// One step of an N-stage LFSR: f = ^(s & taps), s = {s[N-2:0], f}
+// One step of an N-stage LFSR: f = ^(s & taps), s = {s[N-2:0], f}, on the low N bits only
+constexpr int kMaxLfsrStages = 14;
 uint16_t lfsr_step(uint16_t state, uint16_t taps, int stages);
-inline int lfsr_output(uint16_t state, int stages) { return (state >> (stages - 1)) & 1; }
+
+// Output s[N-1]; an LFSR of 0 or more than 14 stages outputs 0
+inline int lfsr_output(uint16_t state, int stages) {
+  if (stages < 1 || stages > kMaxLfsrStages) return 0;
+  return (state >> (stages - 1)) & 1;
+}
 
 // State of chip `chip` of a code period, with chip 0 and RESET_CHIP at INIT
 uint16_t lfsr_state_at(const LfsrConfig& cfg, int code_len, int chip);
@@ -613,6 +619,7 @@ class Channel {
   // Generator position, 21 chips ahead of the prompt
   int gen_chip_ = 0;
   int gen_sec_ = 0;
+  int gen_periods_before_ = 0;  // code periods between the generator's and the start's
   std::array<uint16_t, 2> gen_state_{};
   std::deque<uint8_t> history_;  // front is prompt - 21
 

@@ -1,6 +1,7 @@
 // Memory-code starts around word boundaries
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 
 #include "regmap.h"
@@ -125,9 +126,181 @@ void test_memcode_rewind(Harness& harness, const RunOptions& options) {
   std::printf("memory-code rewind starts: %llu dump records matched\n", (unsigned long long)harness.dump_matches);
 }
 
+struct HighStartChannel {
+  int sec_len;
+  int sec_slot;
+  int start_sec;
+  int start_chip;
+};
+
+// The first channel counts 689 to 1,023 and 0 to 14. The second rewinds from 768 into 767, a word
+// back, in the last secondary slot.
+const HighStartChannel kHighStart[] = {{15, 7, 689, 10}, {40, 31, 768, 5}};
+constexpr int kHighStartLength = 35;
+constexpr uint32_t kHighStartRate = 0x33333333u;
+constexpr int kHighStartSpacing = 27;
+
+// Secondary index of code period `period` after the start, which counts through 1,023 above SEC_LEN
+int high_start_index(const HighStartChannel& item, int period) {
+  int index = item.start_sec;
+  for (int p = 0; p < period; p++) index = index + 1 == item.sec_len || index + 1 == 1024 ? 0 : index + 1;
+  return index;
+}
+
+void test_sec_high_start(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+
+  // Fill all 32 words of both secondary slots
+  std::mt19937 bits_rng(0x5EC + uint32_t(options.seed));
+  for (int slot : {7, 31}) {
+    std::vector<uint8_t> bits(1024);
+    for (auto& bit : bits) bit = uint8_t(bits_rng() & 1);
+    harness.load_secondary_code(slot, bits);
+  }
+  harness.enable_time_base();
+
+  // Start both channels on one sample
+  uint64_t start = harness.current_frame() + 400;
+  std::array<olt_model::LfsrConfig, 2> lfsr{};
+  lfsr[0] = olt_model::LfsrConfig{0x12, 5, 0x1F, 0, 0};
+  int count = int(sizeof(kHighStart) / sizeof(kHighStart[0]));
+  std::vector<std::vector<uint64_t>> dumps;
+  for (int c = 0; c < count; c++) {
+    const HighStartChannel& item = kHighStart[c];
+    Descriptor desc;
+    desc.start = olt_model::lfsr_start_group(lfsr, kHighStartLength, item.start_chip, 0, uint32_t(rng()), start);
+    desc.start.sec_len = uint16_t(item.sec_len);
+    desc.start.sec_slot = uint8_t(item.sec_slot);
+    desc.start.start_sec = uint16_t(item.start_sec);
+    desc.update.carr_rate = int32_t(std::lround((-1300.0 + 900.0 * c) * 4294967296.0 / olt_model::kSampleRate));
+    desc.update.code_rate = kHighStartRate;
+    desc.update.int_len = 1;
+    desc.update.spacing = kHighStartSpacing;
+    desc.update.carr_mode = true;
+    desc.update.code_mode = true;
+    desc.update.loop = default_loop_config();
+    harness.write_descriptor(c, desc);
+    expect_true(harness, harness.go(c), "go refused");
+    dumps.push_back(predict_dumps(start, item.start_chip, 0, kHighStartRate, kHighStartLength, 0, 1, 400));
+    harness.log.info("channel %d: SEC_LEN %d, SEC_SLOT %d, START_SEC %d, START_CHIP %d", c, item.sec_len,
+                     item.sec_slot, item.start_sec, item.start_chip);
+  }
+
+  // Run each channel to its period at index 1 after the wrap at SEC_LEN, so that the dumps on both
+  // sides of that wrap are compared
+  uint64_t end = 0;
+  for (int c = 0; c < count; c++) {
+    int period = 1024 - kHighStart[c].start_sec + kHighStart[c].sec_len + 1;
+    if (high_start_index(kHighStart[c], period) != 1) harness.log.error("channel %d: period %d is not at index 1", c, period);
+    end = std::max(end, dumps[c][period] + 200);
+  }
+  std::vector<int> needed;
+  for (int c = 0; c < count; c++) {
+    needed.push_back(int(std::count_if(dumps[c].begin(), dumps[c].end(), [&](uint64_t dump) { return dump + 200 <= end; })));
+  }
+
+  // Take one epoch after the first channel's wrap at 1,024, to compare the secondary indices
+  uint64_t epoch = dumps[0][1024 - kHighStart[0].start_sec + 4] + 60;
+  harness.set_epoch(epoch, 400000);
+  harness.log.info("start sample %llu, epoch %llu, run to frame %llu", (unsigned long long)start,
+                   (unsigned long long)epoch, (unsigned long long)end);
+  while (harness.current_frame() < end) {
+    harness.run_frames(std::min<uint64_t>(10000, end - harness.current_frame()));
+    harness.log.info("frame %llu: %llu dump records matched", (unsigned long long)harness.current_frame(),
+                     (unsigned long long)harness.dump_matches);
+  }
+  harness.settle_and_check();
+
+  // Check that every period up to the last needed one dumped
+  for (int c = 0; c < count; c++) {
+    size_t got = harness.matched_dumps[c].size();
+    std::printf("channel %d: %zu dump records, %d expected, last at secondary index %d\n", c, got, needed[c],
+                high_start_index(kHighStart[c], needed[c] - 1));
+    if (got < size_t(needed[c])) harness.log.error("channel %d: %zu dump records, expected %d", c, got, needed[c]);
+  }
+  if (harness.meas_matches != 1) {
+    harness.log.error("%llu measurement records matched, expected 1", (unsigned long long)harness.meas_matches);
+  }
+  for (const olt_model::MeasRecord& record : harness.matched_meas) {
+    for (int c = 0; c < count; c++) {
+      std::printf("epoch %llu: channel %d at secondary index %u\n", (unsigned long long)record.header.count, c,
+                  record.entries[c].sec_index);
+    }
+  }
+}
+
 }  // namespace
+
+struct AtLengthChannel {
+  int code_len;
+  int int_len;
+  int sec_len;
+  int start_sec;
+  int start_chip;
+};
+
+// START_SEC at or just above SEC_LEN with a rewind into one or two earlier periods, whose indices
+// count up to START_SEC without wrapping at SEC_LEN. The last channel rewinds within its own period.
+const AtLengthChannel kAtLength[] = {
+    {35, 1, 40, 40, 5}, {10, 2, 15, 16, 3}, {20, 1, 1, 1, 0}, {21, 1, 33, 34, 20}, {35, 1, 40, 40, 25},
+};
+
+void test_sec_start_at_len(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  std::mt19937 bits_rng(0xA7 + uint32_t(options.seed));
+  std::vector<uint8_t> bits(1024);
+  for (auto& bit : bits) bit = uint8_t(bits_rng() & 1);
+  harness.load_secondary_code(3, bits);
+  harness.enable_time_base();
+
+  // Start every channel on one sample
+  uint64_t start = harness.current_frame() + 400;
+  std::array<olt_model::LfsrConfig, 2> lfsr{};
+  lfsr[0] = olt_model::LfsrConfig{0x12, 5, 0x1F, 0, 0};
+  int count = int(sizeof(kAtLength) / sizeof(kAtLength[0]));
+  for (int c = 0; c < count; c++) {
+    const AtLengthChannel& item = kAtLength[c];
+    Descriptor desc;
+    desc.start = olt_model::lfsr_start_group(lfsr, item.code_len, item.start_chip, 0, uint32_t(rng()), start);
+    desc.start.sec_len = uint16_t(item.sec_len);
+    desc.start.sec_slot = 3;
+    desc.start.start_sec = uint16_t(item.start_sec);
+    desc.update.carr_rate = int32_t(std::lround((900.0 - 600.0 * c) * 4294967296.0 / olt_model::kSampleRate));
+    desc.update.code_rate = kHighStartRate;
+    desc.update.int_len = uint8_t(item.int_len);
+    desc.update.spacing = kHighStartSpacing;
+    desc.update.carr_mode = true;
+    desc.update.code_mode = true;
+    desc.update.loop = default_loop_config();
+    harness.write_descriptor(c, desc);
+    expect_true(harness, harness.go(c), "go refused");
+    harness.log.info("channel %d: L %d, INT_LEN %d, SEC_LEN %d, START_SEC %d, START_CHIP %d", c, item.code_len,
+                     item.int_len, item.sec_len, item.start_sec, item.start_chip);
+  }
+
+  // Run 20 periods of the longest code
+  uint64_t end = start + 20 * 175 + 200;
+  harness.set_epoch(start + 10 * 175 + 33, 400000);
+  while (harness.current_frame() < end) harness.run_frames(std::min<uint64_t>(1000, end - harness.current_frame()));
+  harness.settle_and_check();
+  for (int c = 0; c < count; c++) {
+    const AtLengthChannel& item = kAtLength[c];
+    size_t want = size_t(20 * 35 / (item.code_len * item.int_len));
+    std::printf("channel %d: %zu dump records\n", c, harness.matched_dumps[c].size());
+    if (harness.matched_dumps[c].size() < want) {
+      harness.log.error("channel %d: %zu dump records, expected at least %zu", c, harness.matched_dumps[c].size(), want);
+    }
+  }
+  expect_eq(harness, harness.meas_matches, 1, "measurement records matched");
+}
 
 void register_memcode_tests(std::vector<TestCase>& tests) {
   tests.push_back({"top_memcode_rewind", 1000000, test_memcode_rewind,
                    "memory-code starts whose 21-chip rewind crosses a code word or the code period"});
+  tests.push_back({"top_sec_high_start", 1000000, test_sec_high_start,
+                   "secondary index started at or above SEC_LEN, counted through 1,023 across every word"});
+  tests.push_back({"top_sec_start_at_len", 200000, test_sec_start_at_len,
+                   "START_SEC at SEC_LEN with the start's rewind in the periods before it"});
 }

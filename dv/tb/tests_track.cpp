@@ -438,6 +438,91 @@ void test_axi_ready_after_valid(Harness& harness, const RunOptions& options) {
   }
 }
 
+namespace {
+
+constexpr uint32_t kFifthChipRate = 0x33333333u;
+
+struct HighBitsChannel {
+  const char* what;
+  int code_len;
+  int start_chip;
+  std::array<olt_model::LfsrConfig, 2> lfsr;
+  // Bits ORed into each state field above the stage count after the matching state is found
+  std::array<uint16_t, 2> state_high;
+};
+
+// Each channel sets bits above the stage count whose AND with the taps' upper bits has odd parity in
+// the fields named and even parity (or none) in the others, so that each case shows on its own.
+const HighBitsChannel kHighBits[] = {
+    {"state fields", 100, 50, {{{0x1292, 2, 0x0003, 0, 0x24A9}, {0, 0, 0, 0, 0}}}, {{0, 0}}},
+    {"INIT at chip 0", 63, 10, {{{0x2A52, 5, 0x225F, 0, 0}, {0, 0, 0, 0, 0}}}, {{0x1100, 0}}},
+    {"LFSR 2 INIT at chip 0 and RESET_CHIP 40", 63, 30,
+     {{{0x0012, 5, 0x001F, 0, 0}, {0x1561, 6, 0x056B, 40, 0}}}, {{0, 0x2000}}},
+    {"every field of both LFSRs, RESET_CHIP 50", 90, 70,
+     {{{0x3B00, 13, 0x3FFF, 50, 0}, {0x3FFE, 3, 0x000D, 60, 0}}}, {{0x2000, 0x0010}}},
+};
+
+void test_lfsr_high_bits(Harness& harness, const RunOptions& options) {
+  std::mt19937_64 rng(options.seed);
+  bring_up(harness);
+  harness.enable_time_base();
+
+  // Start every channel on a running time base, channel 0 at the frame the go reaches
+  uint64_t start = harness.current_frame() + 400;
+  int count = int(sizeof(kHighBits) / sizeof(kHighBits[0]));
+  for (int c = 0; c < count; c++) {
+    const HighBitsChannel& item = kHighBits[c];
+    Descriptor desc;
+    desc.start.code_len = uint16_t(item.code_len);
+    desc.start.lfsr = item.lfsr;
+    desc.start.start_chip = uint16_t(item.start_chip);
+    desc.start.start_phase = uint32_t(rng());
+    if (c > 0) {
+      int first = (item.start_chip - olt_model::kCodeLead + item.code_len) % item.code_len;
+      for (int k = 0; k < 2; k++) {
+        olt_model::LfsrConfig& lfsr = desc.start.lfsr[k];
+        uint16_t mask = uint16_t((1u << lfsr.stages) - 1);
+        olt_model::LfsrConfig low = lfsr;
+        low.taps &= mask;
+        low.init &= mask;
+        lfsr.state = lfsr.stages ? uint16_t(olt_model::lfsr_state_at(low, item.code_len, first) | item.state_high[k]) : 0;
+      }
+      desc.start.start_at_count = true;
+      desc.start.start_count = start;
+    }
+    desc.update.carr_rate = int32_t(std::lround((700.0 + 450.0 * c) * 4294967296.0 / olt_model::kSampleRate));
+    desc.update.code_rate = kFifthChipRate;
+    desc.update.int_len = 1;
+    desc.update.spacing = 3;
+    desc.update.carr_mode = true;
+    desc.update.code_mode = true;
+    desc.update.loop = default_loop_config();
+    harness.write_descriptor(c, desc);
+    expect_true(harness, harness.go(c), "go refused");
+    harness.log.info("channel %d: %s, L %d, START_CHIP %d, LFSR 1 taps 0x%04x INIT 0x%04x state 0x%04x, LFSR 2 "
+                     "taps 0x%04x INIT 0x%04x state 0x%04x", c, item.what, item.code_len, item.start_chip,
+                     desc.start.lfsr[0].taps, desc.start.lfsr[0].init, desc.start.lfsr[0].state,
+                     desc.start.lfsr[1].taps, desc.start.lfsr[1].init, desc.start.lfsr[1].state);
+  }
+
+  // Run four integrations of the longest code after the last start
+  uint64_t end = std::max(start, harness.last_go_frame + olt_model::kStartLeadMin) + 4 * 500 + 200;
+  run_to_frame(harness, end);
+  harness.settle_and_check();
+
+  // Check that every channel dumped across chip 0 at least twice
+  for (int c = 0; c < count; c++) {
+    size_t want = size_t(2000 / (5 * kHighBits[c].code_len));
+    std::printf("channel %d (%s): %zu dump records\n", c, kHighBits[c].what, harness.matched_dumps[c].size());
+    if (harness.matched_dumps[c].size() < want) {
+      harness.log.error("channel %d: %zu dump records, expected at least %zu", c, harness.matched_dumps[c].size(), want);
+    }
+  }
+  std::printf("LFSR bits above the stage count: %llu dump records matched\n", (unsigned long long)harness.dump_matches);
+}
+
+}  // namespace
+
 void register_refusal_tests(std::vector<TestCase>& tests);
 void register_memcode_tests(std::vector<TestCase>& tests);
 
@@ -453,6 +538,8 @@ void register_track_tests(std::vector<TestCase>& tests) {
                    "three short-code channels through dumps, loop updates, a commit, rings and one epoch"});
   tests.push_back({"axi_ready_after_valid", 200000, test_axi_ready_after_valid,
                    "top_gate_path against a memory whose awready and wready wait for their valid"});
+  tests.push_back({"top_lfsr_high_bits", 200000, test_lfsr_high_bits,
+                   "LFSR taps, INIT and state fields with bits above the stage count, dumps against the model"});
   register_refusal_tests(tests);
   register_memcode_tests(tests);
 }

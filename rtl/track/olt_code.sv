@@ -82,16 +82,24 @@ module olt_code
     olt_need_t need;
   } gen_state_t;
 
-  // LFSR step and output
+  // LFSR stage mask, step and output
+  function automatic logic [LfsrWidth-1:0] lfsr_mask(logic [StagesWidth-1:0] stages);
+    if (stages >= StagesWidth'(LfsrWidth)) begin
+      return '1;
+    end
+    return (LfsrWidth'(1) << stages) - LfsrWidth'(1);
+  endfunction
+
+  // Taps, INIT and the state fields can carry bits above the stage count, so
+  // both feedback operands are masked before the parity
   function automatic logic [LfsrWidth-1:0] lfsr_step(
       logic [LfsrWidth-1:0] state, logic [LfsrWidth-1:0] taps, logic [StagesWidth-1:0] stages);
     logic feedback;
     logic [LfsrWidth-1:0] mask;
+    mask = lfsr_mask(stages);
+    state = state & mask;
+    taps = taps & mask;
     feedback = ^(state & taps);
-    mask = '1;
-    if (stages < StagesWidth'(LfsrWidth)) begin
-      mask = (LfsrWidth'(1) << stages) - LfsrWidth'(1);
-    end
     return {state[LfsrWidth-2:0], feedback} & mask;
   endfunction
 
@@ -285,7 +293,10 @@ module olt_code
 
   assign gen_op = s3_step_q || s3_fill_q;
   assign primary_multi = s3_sig_i.code_src == CodeMemory && s3_sig_i.code_len > ChipWidth'(32);
-  assign secondary_multi = s3_sig_i.sec_len > SecLenWidth'(32);
+  // An index at or above SEC_LEN runs on to 1,023, so it crosses words even
+  // with a secondary code of one word
+  assign secondary_multi = s3_sig_i.sec_len > SecLenWidth'(32) ||
+      (s3_sig_i.sec_len != '0 && SecLenWidth'(s3_gen_q.gen_sec) >= s3_sig_i.sec_len);
 
   always_comb begin
     logic primary_bit;
@@ -316,7 +327,7 @@ module olt_code
       for (int unsigned i = 0; i < 2; i++) begin
         if (gen_wrap || (s3_sig_i.lfsr[i].reset_chip != '0 &&
                          gen_chip_next == s3_sig_i.lfsr[i].reset_chip)) begin
-          lfsr_next[i] = s3_sig_i.lfsr[i].init;
+          lfsr_next[i] = s3_sig_i.lfsr[i].init & lfsr_mask(s3_sig_i.lfsr[i].stages);
         end else begin
           lfsr_next[i] =
               lfsr_step(s3_gen_q.lfsr[i], s3_sig_i.lfsr[i].taps, s3_sig_i.lfsr[i].stages);
@@ -401,6 +412,7 @@ module olt_code
   logic [SecWordWidth-1:0] secondary_cur;
   logic [SecWordWidth-1:0] secondary_last;
   logic [SecWordWidth-1:0] secondary_after;
+  logic secondary_beyond;
   logic [CodeAddrWidth-1:0] primary_base;
   logic [CodeAddrWidth-1:0] secondary_base;
 
@@ -409,7 +421,11 @@ module olt_code
   assign primary_after = primary_cur >= primary_last ? '0 : primary_cur + WordIndexWidth'(1);
   assign secondary_cur = s4_gen_sec_q[SecIndexWidth-1:5];
   assign secondary_last = SecWordWidth'((s4_cfg_q.sec_len - SecLenWidth'(1)) >> 5);
-  assign secondary_after = secondary_cur >= secondary_last ? '0 : secondary_cur + SecWordWidth'(1);
+  assign secondary_beyond = SecLenWidth'(s4_gen_sec_q) >= s4_cfg_q.sec_len;
+
+  // Word 0 follows word 31, and the last word of SEC_LEN for an index below SEC_LEN
+  assign secondary_after = (secondary_cur == secondary_last && !secondary_beyond) ? '0 :
+      secondary_cur + SecWordWidth'(1);
   assign primary_base = CodeAddrWidth'({s4_cfg_q.mem_slot, 8'd0}) +
       CodeAddrWidth'({s4_cfg_q.mem_slot, 6'd0});
   assign secondary_base = SecondaryWordBase + CodeAddrWidth'({s4_cfg_q.sec_slot, 5'd0});
@@ -417,10 +433,11 @@ module olt_code
   always_comb begin
     need = s4_need_q;
     if (s4_rewind_last_q) begin
-      need.pri_cur  = s4_cfg_q.code_src == CodeMemory;
+      need.pri_cur = s4_cfg_q.code_src == CodeMemory;
       need.pri_next = s4_cfg_q.code_src == CodeMemory && s4_cfg_q.code_len > ChipWidth'(32);
-      need.sec_cur  = s4_cfg_q.sec_len != '0;
-      need.sec_next = s4_cfg_q.sec_len > SecLenWidth'(32);
+      need.sec_cur = s4_cfg_q.sec_len != '0;
+      need.sec_next = s4_cfg_q.sec_len > SecLenWidth'(32) ||
+          (s4_cfg_q.sec_len != '0 && secondary_beyond);
     end
     if (s4_enter_primary_q) begin
       need.pri_next = 1'b1;

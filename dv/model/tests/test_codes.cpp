@@ -49,6 +49,45 @@ std::vector<uint8_t> l5_xa(int length) {
   return out;
 }
 
+// N-stage LFSR chips with stage arrays on the low N bits, from the state of chip `first`
+std::vector<uint8_t> lfsr_reference(const LfsrConfig& cfg, int code_len, int first, int count) {
+  int n = cfg.stages;
+  std::vector<int> stage(n), taps(n), init(n);
+  for (int k = 0; k < n; ++k) {
+    stage[k] = (cfg.state >> k) & 1;
+    taps[k] = (cfg.taps >> k) & 1;
+    init[k] = (cfg.init >> k) & 1;
+  }
+  std::vector<uint8_t> out(count);
+  int chip = first;
+  for (int m = 0; m < count; ++m) {
+    out[m] = static_cast<uint8_t>(stage[n - 1]);
+    int f = 0;
+    for (int k = 0; k < n; ++k) f ^= stage[k] & taps[k];
+    for (int k = n - 1; k > 0; --k) stage[k] = stage[k - 1];
+    stage[0] = f;
+    chip = (chip + 1) % code_len;
+    if (chip == 0 || (cfg.reset_chip != 0 && chip == cfg.reset_chip)) stage = init;
+  }
+  return out;
+}
+
+// Newest history chip after each chip advance, for `count` chips past the start's 21-chip lead
+std::vector<uint8_t> channel_chips(const Descriptor& d, const CodeMemory* memory, int count) {
+  Channel ch(0, memory);
+  ch.start(d, 0);
+  ch.step(0, Sample(), false);
+  std::vector<uint8_t> out;
+  for (int off = -21; off <= 21; ++off) out.push_back(static_cast<uint8_t>(ch.history_chip(off)));
+  int chip = ch.chip();
+  for (uint64_t n = 1; int(out.size()) < count; ++n) {
+    ch.step(n, Sample(), false);
+    if (ch.chip() != chip) out.push_back(static_cast<uint8_t>(ch.history_chip(21)));
+    chip = ch.chip();
+  }
+  return out;
+}
+
 }  // namespace
 
 MODEL_TEST(ca_first_chips_octal) {
@@ -265,4 +304,123 @@ MODEL_TEST(secondary_index_wraps) {
   free_running.start(d, 0);
   for (uint64_t n = 0; n < 2; ++n) free_running.step(n, Sample(), false);
   CHECK_EQ(free_running.sec_index(), 0);
+}
+
+MODEL_TEST(lfsr_bits_above_stages) {
+  // Two stages hold state 1 and taps 2 of 0x24A9 and 0x1292, so the chips alternate from 0
+  CHECK_EQ(int(lfsr_step(0x24A9, 0x1292, 2)), 2);
+  CHECK_EQ(int(lfsr_step(0x0002, 0x1292, 2)), 1);
+  CHECK_EQ(int(lfsr_step(0x3FFF, 0x3FFF, 14)), 0x3FFE);
+  std::mt19937 rng(5);
+  for (int trial = 0; trial < 2000; ++trial) {
+    int n = 1 + trial % 14;
+    uint16_t mask = static_cast<uint16_t>((1u << n) - 1);
+    uint16_t state = static_cast<uint16_t>(rng() & 0x3FFF);
+    uint16_t taps = static_cast<uint16_t>(rng() & 0x3FFF);
+    CHECK_EQ(lfsr_step(state, taps, n), lfsr_step(state & mask, taps & mask, n));
+  }
+
+  // Start with the state fields 21 chips before chip 50 of L 100
+  Descriptor d;
+  d.start.code_len = 100;
+  d.start.lfsr[0] = LfsrConfig{0x1292, 2, 0x0003, 0, 0x24A9};
+  d.start.start_chip = 50;
+  d.update.code_rate = 0x33333333u;
+  d.update.int_len = 1;
+  d.update.spacing = 3;
+  std::vector<uint8_t> chips = channel_chips(d, nullptr, 120);
+  for (int k = 0; k < 71; ++k) CHECK_EQ(int(chips[k]), k % 2);
+  // INIT 3 at chip 0 stays at 3, so every later chip is 1
+  for (int k = 71; k < 120; ++k) CHECK_EQ(int(chips[k]), 1);
+
+  // Upper bits of taps, INIT and state on both LFSRs through chip 0 and RESET_CHIP
+  Descriptor e;
+  e.start.code_len = 60;
+  e.start.start_chip = 50;
+  e.start.lfsr[0] = LfsrConfig{0x1252, 5, 0x005F, 37, 0};
+  e.start.lfsr[1] = LfsrConfig{0x3009, 4, 0x3205, 0, 0};
+  e.update.code_rate = 0x80000000u;
+  e.update.int_len = 1;
+  e.update.spacing = 1;
+  std::vector<uint8_t> want(200, 0);
+  for (int k = 0; k < 2; ++k) {
+    LfsrConfig low = e.start.lfsr[k];
+    uint16_t mask = static_cast<uint16_t>((1u << low.stages) - 1);
+    low.taps &= mask;
+    low.init &= mask;
+    low.state = lfsr_state_at(low, 60, 29);
+    e.start.lfsr[k].state = static_cast<uint16_t>(low.state | (0x3FFF & ~mask & (k ? 0x2A50 : 0x15A0)));
+    std::vector<uint8_t> part = lfsr_reference(low, 60, 29, 200);
+    for (int m = 0; m < 200; ++m) want[m] ^= part[m];
+  }
+  CHECK(channel_chips(e, nullptr, 200) == want);
+}
+
+MODEL_TEST(lfsr_zero_stages_output_zero) {
+  CHECK_EQ(lfsr_output(0x3FFF, 0), 0);
+  CHECK_EQ(lfsr_output(0x7FFF, 15), 0);
+  CHECK_EQ(int(lfsr_step(0x3FFF, 0x3FFF, 0)), 0);
+
+  // LFSR 2 with 0 or 15 stages leaves LFSR 1's code
+  Descriptor d;
+  d.start.code_len = 31;
+  d.start.start_chip = 10;
+  d.start.lfsr[0] = LfsrConfig{0x12, 5, 0x1F, 0, 0};
+  d.start.lfsr[0].state = lfsr_state_at(d.start.lfsr[0], 31, 20);
+  d.update.code_rate = 0x80000000u;
+  d.update.int_len = 1;
+  d.update.spacing = 1;
+  std::vector<uint8_t> want = lfsr_reference(d.start.lfsr[0], 31, 20, 100);
+  for (int stages : {0, 15}) {
+    d.start.lfsr[1] = LfsrConfig{0x3FFF, static_cast<uint8_t>(stages), 0x3FFF, 0, 0x3FFF};
+    CHECK(channel_chips(d, nullptr, 100) == want);
+  }
+}
+
+MODEL_TEST(secondary_high_start_words) {
+  CodeMemory mem;
+  std::mt19937 rng(12);
+  std::vector<uint8_t> secondary(1024);
+  for (auto& bit : secondary) bit = static_cast<uint8_t>(rng() & 1);
+  mem.load_secondary(7, secondary);
+  mem.load_primary(0, std::vector<uint8_t>(5, 0));
+
+  // Indices from START_SEC through 1,023 and 0 to SEC_LEN - 1, each from its own word
+  const std::vector<std::pair<int, int>> cases = {{15, 689}, {40, 900}, {40, 40}};
+  for (const auto& [length, first] : cases) {
+    // Index of each code period, counted from the start's period, with ten earlier periods
+    constexpr int kBefore = 10;
+    std::vector<int> index_of(kBefore + 1200);
+    index_of[kBefore] = first;
+    for (int p = kBefore + 1; p < int(index_of.size()); ++p) {
+      int next = index_of[p - 1] + 1;
+      index_of[p] = next == length || next == 1024 ? 0 : next;
+    }
+    for (int p = kBefore - 1; p >= 0; --p) index_of[p] = index_of[p + 1] > 0 ? index_of[p + 1] - 1 : length - 1;
+
+    Descriptor d;
+    d.start.code_memory = true;
+    d.start.code_len = 5;
+    d.start.sec_slot = 7;
+    d.start.sec_len = static_cast<uint16_t>(length);
+    d.start.start_sec = static_cast<uint16_t>(first);
+    d.update.code_rate = 0x80000000u;
+    d.update.int_len = 4;
+    d.update.spacing = 1;
+    Channel ch(0, &mem);
+    ch.start(d, 0);
+    int periods = 0;
+    int chip = d.start.start_chip;
+    for (uint64_t n = 0; periods < 1024 - first + 2 * length; ++n) {
+      ch.step(n, Sample(), false);
+      if (ch.chip() < chip) periods++;
+      chip = ch.chip();
+      CHECK_EQ(ch.sec_index(), index_of[kBefore + periods]);
+      for (int off = -21; off <= 21; off += 3) {
+        int position = chip + off;
+        int back = position >= 0 ? position / 5 : -((4 - position) / 5);
+        CHECK_EQ(ch.history_chip(off), int(secondary[index_of[kBefore + periods + back]]));
+      }
+    }
+  }
 }
