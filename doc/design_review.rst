@@ -700,3 +700,37 @@ the specification alone and found this case.
        frame in flight is dropped whole, as the design did. The assertion
        holds while the time base runs.
      - ``top_time_stop_phase``, ``acq_restart_search``
+
+Registered lane clock enable
+----------------------------
+
+The lane clock enable became a flop that drives the clock gates of
+``olt_lane_core``, ``olt_lane_ctx_dyn`` and ``olt_lane_ctx_acc``, with the
+registers that an event writes in its own cycle moved to the free clock.
+The change was worked through cycle by cycle against the tracking RTL
+before it was laid out, with GO, stop, loop updates, ARM writes, code word
+answers, the soft reset, epochs and time base stops meeting a closed or
+closing gate. One fault was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 53
+     - The last edge before the gate closes clears the stage valid flags.
+       An event (loop update, GO, epoch, ARM write or staged start) in
+       exactly that cycle keeps the gate open, but the flags were cleared
+       all the same, so the banks' hazard tracking kept the flushed passes
+       open and ``read_after_writeback_a`` fired when their slots were read
+       again.
+     - medium
+     - The flags are cleared only where no event keeps the gate open. The
+       flushed passes are idle, so nothing at the ports changed.
+     - A bench of ``olt_lane`` alone placed each event in that cycle, with
+       and without the fix. It is not in the repository, and no top-level
+       test places an event in that cycle.

@@ -173,8 +173,10 @@ def main():
         suite = [test for test in suite if test["kind"] == "top"]
     jobs = [(test, seed) for test in suite if test["kind"] == "top" for seed in test["seeds"]]
     jobs += [(test, tuple(test["seeds"])) for test in suite if test["kind"] == "make"]
-    if any(test["kind"] == "top" for test, _ in jobs):
-        build_sim(build, args.sim_target)
+    # Stop on a failed harness build, so that no test runs on an older binary
+    if any(test["kind"] == "top" for test, _ in jobs) and not build_sim(build, args.sim_target):
+        print("run_tests: the harness did not build, so no test ran", flush=True)
+        return 1
     digest = source_digest()
     if os.path.exists(results_path(build)):
         os.remove(results_path(build))
