@@ -30,7 +30,11 @@ Missed targets and sizes
          pins facing the core, passed global routing and was killed by the
          machine's memory at 17.0 GB in the first detailed-route iteration
          while another layout ran beside it.
-       * ``olt_lane_core`` missed after two attempts. The first stopped in
+       * ``olt_lane_core`` missed after three attempts. The third, on the
+         present RTL (three threads, 18 %), passed global routing, ended its
+         first detailed-route iteration with 8,325 violations and was killed
+         by the machine's memory at 13.3 GB, 52 minutes into the route,
+         while a full-design synthesis ran beside it. The first two: The first stopped in
          global routing with 12 overflows at its die edge (12 %
          utilization). The second, with its pins on two layers an edge at
          18 % and the layer adjustment of 0.10 in effect, passed global
@@ -38,6 +42,15 @@ Missed targets and sizes
          violations and had 6,736 at half of the second when the machine's
          memory killed it at 13.5 GB. Its macro pins still face the die
          edge.
+       * ``olt_peak`` changed (detection and the hand-off's LFSR) after
+         its passing layout and has not been laid out again.
+         ``olt_ctx_shared`` changed (``LATENCY_MAX`` decode) and was not
+         laid out on the present RTL either.
+       * The loop clock enable entries of ``olt_cordic``,
+         ``olt_loop_disc``, ``olt_lock_cn0``, ``olt_loop_filter``,
+         ``olt_loop_engine`` and ``olt_ctx_shared`` postdate their
+         layouts. ``make pnr_retime`` could not run, because no routed
+         layout of an earlier session is in this tree's build folder.
        * Of the routed layouts made before the port table, those that
          ``make pnr_retime`` timed against it pass, ``olt_acq_control`` by
          only +2.61 ps at WC. ``olt_regs``, ``olt_dfe``, ``olt_codemem``,
@@ -47,7 +60,11 @@ Missed targets and sizes
          sign-off takes the mean insertion delay without the spread of the
          tree.
    * - Gate-level simulation
-     - The whole reduced netlist of ``make gates_reduced`` (``Lanes = 1``,
+     - On the present RTL, ``make gates_reduced`` built the whole reduced
+       netlist (303,381 cells in 1,184 s) and was then stopped to free the
+       machine's memory for a layout, so neither the Icarus reset check nor
+       ``top_track`` or ``top_gate_path`` has run on that netlist. On the
+       RTL before the lane clock enable change, the whole reduced netlist of ``make gates_reduced`` (``Lanes = 1``,
        ``Cells = 64``) passes ``top_track`` and ``top_gate_path`` bit for bit
        and leaves reset from X in Icarus with every control output known,
        on the present RTL (README). The full-size block has not been
@@ -59,9 +76,10 @@ Missed targets and sizes
        harness, which the netlist of ``make synth`` does not have.
    * - CI time
      - CI is aimed at half an hour. The last ``.ci/run`` on the present RTL
-       took 33 min 5 s (1,985 s) on two cores beside a full-design
-       synthesis on two others, and the CI run before it 30 min 49 s on the
-       CI machine. No run on an idle machine was made. Earlier runs on two loaded cores and their stage times are in
+       took 79 min 23 s (4,763 s) on two cores of a machine whose other six
+       cores ran two layouts, a full-design synthesis and a gate-level
+       build, so it is no measure of an idle machine. The run before it
+       took 33 min 5 s on two cores beside a full-design synthesis. No run on an idle machine was made. Earlier runs on two loaded cores and their stage times are in
        ``doc/verification.rst`` (CI time). Most of the time is simulation
        of the design, and the longest runs, such as ``top_e1_track`` and
        ``top_jammer_cn0``, need their full C/N0 windows. The concurrent
@@ -137,13 +155,47 @@ Tests not run, failing or weak
        ``top_jammer_band1`` (about 4.4 million cycles) was moved there as
        well to shorten CI, and its seed 2 still runs in CI. ``top_count_carry``
        is there because it needs a second harness build of several minutes. On the
-       present RTL, one ``make test_long TEST_JOBS=4`` run on four cores,
-       with the Python environment of ``.ci/run`` on the path, passed every
-       row: ``acq_cold`` (808 s), ``top_count_carry`` seeds 1 and 2,
+       RTL before the registered lane clock enable and the code generator
+       and acquisition mends, one ``make test_long TEST_JOBS=4`` run on four
+       cores, with the Python environment of ``.ci/run`` on the path, passed
+       every row, and it has not been run since: ``acq_cold`` (808 s), ``top_count_carry`` seeds 1 and 2,
        ``top_int_change_ca``, ``top_20ms``, ``top_meas_hold``,
        ``top_jammer_cn0`` seeds 2 and 3 and ``top_jammer_band1`` seed 1.
        ``make test_long``, unlike ``.ci/run``, does not install SciPy,
        which the jammer runs need.
+   * - ``top_sec_start_at_len``
+     - Fails, and is flagged as a known issue in the CI suite. A start with
+       ``START_SEC`` at ``SEC_LEN`` whose 21 history chips reach back into
+       the period before it takes secondary bits 0, 1, 2 and on for the
+       start period and after, where the specification gives ``START_SEC``,
+       ``START_SEC + 1`` and on: the generator steps forward from
+       ``START_SEC - 1`` with the wrap at ``SEC_LEN``. Every dump of such a
+       channel can be wrong. The same start with ``START_SEC`` above
+       ``SEC_LEN``, or with no rewind into the earlier period, is right
+       (``top_sec_high_start``). The mend in ``olt_code`` would change the
+       layout of ``olt_lane_core``, and has not been made.
+   * - Closing edge of the lane clock
+     - The last edge before a lane's clock gate closes clears the stage
+       valid flags unless an event in that cycle keeps the gate open. No
+       top-level test places a loop update, ``GO``, epoch, ``ARM`` write or
+       staged start in exactly that cycle. The case was run in a bench of
+       ``olt_lane`` alone that is not in the repository.
+   * - Reduced size of ``top_go_stopped``
+     - CI builds the full-size harness only. ``top_go_stopped`` also passed
+       on a harness built with ``SIM_PARAMS="Lanes=1 Cells=64"``, run by
+       hand, and fails there on the RTL before the mend. ``make sim_model``,
+       the model behind the pins, does not restart the count on a time base
+       restart, so the test fails on it from the second run on.
+   * - ``regs_byte_offsets``
+     - Each read at byte offset 1, 2 or 3 is compared with the aligned read
+       of the same register just before it, so the test checks that bits 1:0
+       are ignored, and the values themselves only where other register
+       tests check them against the model (``LATENCY_MAX`` against the
+       merge probe).
+   * - Hand-off LFSR states at INIT
+     - No test hands a channel over at a state chip of 0 or ``RESET_CHIP``
+       with ``INIT`` bits above the stage count, where the hand-off writes
+       ``INIT`` masked to the stages.
    * - ``top_int_change`` on short codes
      - The CI form of the ``INT_LEN`` change runs on 0.1 ms code periods.
        The loop engine scales the FLL and the C/N0 as if a code period were
@@ -322,6 +374,27 @@ Design weaknesses
        ``HO_DONE``, ``HO_OK`` or ``HO_CHANNEL``, so firmware finds the
        channel only through ``CH_POOL`` (acquisition interface, soft reset).
        No test checks the status after such a reset.
+   * - ``GO`` just before a time base stop
+     - A ``GO`` whose take falls in the last frame read before ``CTRL.ENABLE``
+       stops the time base is taken in that frame, and its load then has
+       no read stage until the time base runs again. The specification
+       does not say how the start sample and the load's bound apply in that
+       case, and no test runs it.
+   * - Free-clock registers of an idle lane
+     - The stage 1 registers of the read stage, the pending update buffer
+       and the armed store run on the free clock, so that an event needs no
+       lane clock in its own cycle. The stage 1 registers take a new pass in
+       every frame cycle also on an idle lane.
+   * - Port table entries of registered drivers
+     - Where a registered output feeds a receiver whose entry is below a
+       third of the cycle, only the receiver has an entry, so nothing
+       times the driver against the time the receiver assumes. This holds
+       for ``lane_arm_early_o`` (540), ``lane_arm_int_len_o`` (430), the
+       stage slots (360), ``update_o`` (430), ``srst_req_o`` (610),
+       ``frame_o`` (660), ``slot_o`` (640) and ``meas_release_o`` (680). The
+       hand-off request of ``olt_peak`` into ``olt_ctx_shared`` reaches it at
+       about 512 ps on synthesized netlists against the 694 ps assumed,
+       which leaves less than the table's usual allowance for wires.
    * - Unused flush inputs
      - ``olt_lock_cn0``, ``olt_loop_disc`` and ``olt_loop_filter`` have a
        ``flush_i`` input that ``olt_loop`` ties low. The input and the logic

@@ -1165,18 +1165,22 @@ utilization is that of the core. Every layout ended with no router DRC
 violation and no unrouted net. Insertion delays are the mean over the clock
 sinks with the minimum and maximum in parentheses. The minimum of a
 partition with a clock gate is the gate's own clock pin, at the root of its
-gated subtree. The run time is the sum of the flow's steps (for
-``olt_lane_ctx_dyn`` it includes about 12 minutes in which its detailed
-route was paused to keep the machine's memory free for
-``olt_lane_ctx_acc``), and the memory is the peak of the largest step.
+gated subtree. The run time is the sum of the flow's steps and the memory
+the peak of the largest step, except for the two context bank partitions,
+whose figures are the wall-clock time of ``make pnr`` and the peak resident
+memory of its largest process, measured by ``/usr/bin/time`` while they
+ran side by side with other builds on two more cores.
 
 The port delays differ between the layouts. Every layout in the table
-except ``olt_loop_filter`` and ``olt_time`` was made with a third of the
-cycle outside every port, before the entries of `Ports with logic on both
-sides`_ were in ``syn/pnr/constraint.sdc``. Sign-off reads the constraints
-that the flow wrote with the layout, and `Ports with logic on both sides`_
-gives five of these layouts timed against the table. ``olt_time`` was laid
-out again on the present RTL with the entries of the table in force.
+except ``olt_loop_filter``, ``olt_time`` and the two context bank
+partitions was made with a third of the cycle outside every port, before
+the entries of `Ports with logic on both sides`_ were in
+``syn/pnr/constraint.sdc``. Sign-off reads the constraints that the flow
+wrote with the layout, and `Ports with logic on both sides`_ gives five of
+these layouts timed against the table. ``olt_time`` was laid out again on
+the present RTL with the entries of the table in force, and
+``olt_lane_ctx_dyn`` and ``olt_lane_ctx_acc`` with the present table,
+whose lane clock enable comes from a flop of ``olt_lane_core``.
 
 .. list-table:: Partitions that pass sign-off, ``make pnr PNR_UNITS=<unit> PNR_OUT=build/pnr PNR_CORES=<threads>``
    :header-rows: 1
@@ -1219,22 +1223,22 @@ out again on the present RTL with the entries of the table in force.
      - 41 min, 7.9 GB, 3
      - pass
    * - ``olt_lane_ctx_acc``
-     - 29,746 (0 macros), 32 %
-     - 0, 29,996 / 0
-     - +532.61 / +948.48
-     - +59.81 / +19.46
-     - 326.60 (71.37 to 347.65)
-     - 182.07 (43.75 to 196.11)
-     - 49 min, 10.7 GB, 3
+     - 29,752 (0 macros), 32 %
+     - 0, 30,015 / 0
+     - +252.48 / +515.98
+     - +63.49 / +20.48
+     - 326.82 (72.47 to 346.92)
+     - 183.38 (44.70 to 195.76)
+     - 115 min, 11.2 GB, 3
      - pass
    * - ``olt_lane_ctx_dyn``
-     - 24,679 (0 macros), 32 %
-     - 0, 25,161 / 0
-     - +540.20 / +915.40
-     - +62.42 / +20.31
-     - 312.62 (65.89 to 323.12)
-     - 171.73 (38.69 to 178.83)
-     - 49 min, 9.4 GB, 3
+     - 24,741 (0 macros), 33 %
+     - 0, 25,223 / 0
+     - +196.83 / +412.01
+     - +61.85 / +20.30
+     - 315.36 (66.08 to 328.89)
+     - 174.18 (38.85 to 186.02)
+     - 79 min, 9.6 GB, 3
      - pass
    * - ``olt_acq_chain``
      - 12,672 (0 macros), 41 %
@@ -1456,6 +1460,26 @@ pin settings of the lane-side partitions, macro pins facing the core)
 passed global routing and was killed by the machine's memory at 17.0 GB,
 20 % into the first detailed-route iteration with no violation so far,
 while ``olt_dma`` ran beside it.
+
+On the present RTL, with the lane clock enable registered and the
+code generator, detection and acquisition LFSR mends in, ``olt_acq_control``
+passed sign-off in its first attempt (``make pnr PNR_UNITS=olt_acq_control
+PNR_CORES=3``, beside ``olt_lane_core``): 11,016 cells in the flow's
+synthesis, 13,970 instances at 47 %, no DRC violation, 14,470 nets routed
+with none unrouted, worst setup +52.81 ps at WC and +114.79 ps at BC,
+worst hold +64.39 ps and +18.32 ps, insertion delay 167.48 ps (154.08 to
+177.23 ps) at WC and 93.73 ps (86.21 to 102.56 ps) at BC, 66 minutes wall
+clock and 4.7 GB. The third attempt of ``olt_lane_core`` (three threads,
+18 %) passed global routing, ended its first detailed-route iteration with
+8,325 violations and was killed by the machine's memory at 13.3 GB, 52
+minutes into the route, while the full-design synthesis below ran beside
+it.
+
+The full-design ``make synth`` on the present RTL gives 1,138,369 cells,
+270,887 flops, 117 macros and 41 clock gates, with a worst setup slack of
++111.1 ps and no failing endpoint (Yosys 68.1 minutes at 3.05 GB, OpenROAD
+22.2 minutes at 6.61 GB, on a loaded machine). The per-unit figures above
+are from the run before these changes.
 
 Pins of the partitions beside the lanes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
