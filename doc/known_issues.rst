@@ -163,17 +163,6 @@ Tests not run, failing or weak
        ``top_jammer_cn0`` seeds 2 and 3 and ``top_jammer_band1`` seed 1.
        ``make test_long``, unlike ``.ci/run``, does not install SciPy,
        which the jammer runs need.
-   * - ``top_sec_start_at_len``
-     - Fails, and is flagged as a known issue in the CI suite. A start with
-       ``START_SEC`` at ``SEC_LEN`` whose 21 history chips reach back into
-       the period before it takes secondary bits 0, 1, 2 and on for the
-       start period and after, where the specification gives ``START_SEC``,
-       ``START_SEC + 1`` and on: the generator steps forward from
-       ``START_SEC - 1`` with the wrap at ``SEC_LEN``. Every dump of such a
-       channel can be wrong. The same start with ``START_SEC`` above
-       ``SEC_LEN``, or with no rewind into the earlier period, is right
-       (``top_sec_high_start``). The mend in ``olt_code`` would change the
-       layout of ``olt_lane_core``, and has not been made.
    * - Closing edge of the lane clock
      - The last edge before a lane's clock gate closes clears the stage
        valid flags unless an event in that cycle keeps the gate open. No

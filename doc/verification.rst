@@ -1626,12 +1626,22 @@ these runs is compared with the model, so a pass includes that comparison.
      - CI
      - Pass, seeds 1 and 2 (754,289 cycles)
    * - ``top_sec_start_at_len``
-     - Five LFSR channels with ``START_SEC`` at or just above ``SEC_LEN``
-       (40 of 40, 16 of 15, 1 of 1, 34 of 33) whose start rewinds into one
-       or two earlier periods, and 40 of 40 without such a rewind. Every
-       dump and one measurement record against the model.
-     - CI, known issue
-     - Fails, seeds 1 and 2 (see the known issues)
+     - 17 LFSR channels (5 stages, 0.2 chip per sample) with ``START_SEC``
+       at or just above ``SEC_LEN``, started on one sample. On a random
+       secondary slot: 40 of 40, 16 of 15, 1 of 1 and 34 of 33 whose
+       start rewinds into one or two earlier periods, 40 of 40 without such
+       a rewind, and 64 of 64 and 32 of 32 at L 10 and 13. On slots whose
+       bit ``SEC_LEN + k`` is the inverse of bit ``k mod SEC_LEN`` (so an
+       index ``SEC_LEN`` too low flips every correlation): 15 of 15 at L 100,
+       35 and 7 (``INT_LEN`` 3, a rewind over three periods), 32 of 32 and
+       64 of 64 at L 100 and 7, all from ``START_CHIP`` 2 with fraction
+       0x12345678, carrier rate 0x01234567 and spacing 17, and rewinds
+       that go around a 1-, 2- or 3-bit secondary code 6, 4 and 11 periods
+       back (L 4, 5 and 2). Every dump over 5,000 samples and one
+       measurement record against the model.
+     - CI
+     - Pass, seeds 1 and 2 (76,457 cycles). The 12 channels added with the
+       mend of the generator's fill fail every dump on the RTL before it
    * - ``top_int_change``
      - ``INT_LEN`` from 1 to 20 without loading rates, on a 1,023-chip
        memory code at 10.23 Mcps (0.1 ms code periods): 20 dumps at

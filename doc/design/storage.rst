@@ -65,7 +65,7 @@ behavioural arrays, which read the old word when a read and a write meet.
      - One bank per drain pipeline of ``olt_acq``, two ``fakeregfile_128x64``
        each
    * - Lane contexts
-     - 8 x 12 x 826
+     - 8 x 12 x 831
      - flops
      - Seven banks a lane, read and written in every cycle
 

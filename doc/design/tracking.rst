@@ -145,9 +145,9 @@ compare in series.
 Context layout
 ~~~~~~~~~~~~~~
 
-A channel's context is 826 bits in seven records. Each record is one bank
+A channel's context is 831 bits in seven records. Each record is one bank
 per lane, a ``olt_ram_1r1w`` of 12 words behind ``olt_bank_ram``, so the
-engine has 56 context banks. The widest bank is 12 x 336 = 4,032 bits.
+engine has 56 context banks. The widest bank is 12 x 341 = 4,092 bits.
 ``olt_bank_ram`` keeps its enables off for an address past its depth, which
 only flops that have not yet seen reset can present, and asserts that this
 never happens after reset.
@@ -162,13 +162,14 @@ never happens after reset.
      - Written
      - Fields
    * - ``dyn``
-     - 336
+     - 341
      - stage 0
      - stage 6
      - Carrier phase, rate and cycle count; prompt chip, fraction, code
        rate, epoch count and secondary index; lock and C/N0; low 16 bits of
        the last dump's sample count and an awaiting-update bit; generator
-       chip, secondary index and both LFSR states; the 43-chip history;
+       chip, secondary index, count of periods before the start period and
+       both LFSR states; the 43-chip history;
        fetch needs; rewind and fill counters
    * - ``sel``
      - 3
@@ -339,7 +340,17 @@ index back by 21 chips, one per frame, to reach the chip whose LFSR states
 the descriptor gives. It then raises its fetch needs. In frame ``S - 43``
 the fill starts: 43 generator steps, one per frame from ``S - 43`` to
 ``S - 1``, shift chips ``START_CHIP - 21`` to ``START_CHIP + 21`` into the
-history. Frame ``S`` is the first correlated sample. Because ``S`` is at
+history. Frame ``S`` is the first correlated sample.
+
+The rewind counts the code periods it steps back across. An index at or
+above ``SEC_LEN`` and index 0 both step back to ``SEC_LEN - 1``, so the
+fill cannot find the start period's index by stepping forward. At each
+period it enters, it takes ``START_SEC`` less the periods still to go
+while that count is at most ``START_SEC``, and the forward step only in
+the earlier periods that the rewind reached by wrapping. When the start
+period's index is at or above ``SEC_LEN``, the fill counts up through
+``SEC_LEN`` into the following words, so the word after the current one
+is fetched at the end of the rewind and whenever the fill enters a word. Because ``S`` is at
 least 128 frames after the start, the rewind and up to four word fetches end
 long before the fill begins.
 

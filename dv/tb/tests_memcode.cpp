@@ -238,59 +238,109 @@ struct AtLengthChannel {
   int sec_len;
   int start_sec;
   int start_chip;
+  int sec_slot;
+  bool fixed;  // fixed start fraction and carrier rate
+  int spacing;
 };
 
-// START_SEC at or just above SEC_LEN with a rewind into one or two earlier periods, whose indices
-// count up to START_SEC without wrapping at SEC_LEN. The last channel rewinds within its own period.
-const AtLengthChannel kAtLength[] = {
-    {35, 1, 40, 40, 5}, {10, 2, 15, 16, 3}, {20, 1, 1, 1, 0}, {21, 1, 33, 34, 20}, {35, 1, 40, 40, 25},
+// Secondary slots. Slot 3 holds random bits. In the others, bit SEC_LEN + k is the inverse of bit k mod
+// SEC_LEN, so a code period that takes an index SEC_LEN below the right one flips the sign of every
+// correlation.
+constexpr int kRandomSlot = 3;
+struct PatternSlot {
+  int slot;
+  std::vector<uint8_t> low_bits;
 };
+const PatternSlot kPatternSlots[] = {
+    {4, std::vector<uint8_t>(15, 0)}, {5, std::vector<uint8_t>(32, 0)}, {6, std::vector<uint8_t>(64, 0)},
+    {8, {0}},                         {9, {0, 1}},                      {10, {0, 1, 1}},
+};
+
+// START_SEC at or just above SEC_LEN with a rewind into earlier periods, whose indices count up to
+// START_SEC without wrapping at SEC_LEN. Channel 4 rewinds within its own period. Channels 5 to 11 run
+// SEC_LEN 15, 32 and 64 on patterned slots, channels 12 and 13 a SEC_LEN of one or two words with
+// random bits, and channels 14 to 16 rewind around a secondary code of 1 to 3 bits more than once.
+const AtLengthChannel kAtLength[] = {
+    {35, 1, 40, 40, 5, kRandomSlot, false, 27},  {10, 2, 15, 16, 3, kRandomSlot, false, 27},
+    {20, 1, 1, 1, 0, kRandomSlot, false, 27},    {21, 1, 33, 34, 20, kRandomSlot, false, 27},
+    {35, 1, 40, 40, 25, kRandomSlot, false, 27}, {100, 1, 15, 15, 2, 4, true, 17},
+    {35, 1, 15, 15, 2, 4, true, 17},             {7, 3, 15, 15, 2, 4, true, 17},
+    {100, 1, 32, 32, 2, 5, true, 17},            {100, 1, 64, 64, 2, 6, true, 17},
+    {7, 3, 32, 32, 2, 5, true, 17},              {7, 3, 64, 64, 2, 6, true, 17},
+    {10, 2, 64, 64, 3, kRandomSlot, false, 40},  {13, 2, 32, 32, 0, kRandomSlot, false, 40},
+    {4, 5, 1, 1, 0, 8, true, 40},                {5, 4, 2, 2, 1, 9, true, 40},
+    {2, 10, 3, 3, 0, 10, true, 40},
+};
+constexpr uint32_t kAtLengthFrac = 0x12345678u;
+constexpr int32_t kAtLengthCarrier = 0x01234567;
+constexpr uint64_t kAtLengthRun = 10 * 500 + 200;
 
 void test_sec_start_at_len(Harness& harness, const RunOptions& options) {
   std::mt19937_64 rng(options.seed);
   bring_up(harness);
+
+  // Load the random slot and the patterned slots
   std::mt19937 bits_rng(0xA7 + uint32_t(options.seed));
   std::vector<uint8_t> bits(1024);
   for (auto& bit : bits) bit = uint8_t(bits_rng() & 1);
-  harness.load_secondary_code(3, bits);
+  harness.load_secondary_code(kRandomSlot, bits);
+  for (const PatternSlot& pattern : kPatternSlots) {
+    int length = int(pattern.low_bits.size());
+    for (int j = 0; j < 1024; j++) {
+      bits[j] = j < length ? pattern.low_bits[j] : uint8_t(pattern.low_bits[(j - length) % length] ^ 1);
+    }
+    harness.load_secondary_code(pattern.slot, bits);
+  }
   harness.enable_time_base();
 
   // Start every channel on one sample
   uint64_t start = harness.current_frame() + 400;
+  uint64_t end = start + kAtLengthRun;
   std::array<olt_model::LfsrConfig, 2> lfsr{};
   lfsr[0] = olt_model::LfsrConfig{0x12, 5, 0x1F, 0, 0};
   int count = int(sizeof(kAtLength) / sizeof(kAtLength[0]));
+  std::vector<size_t> needed;
   for (int c = 0; c < count; c++) {
     const AtLengthChannel& item = kAtLength[c];
+    uint32_t frac = item.fixed ? kAtLengthFrac : 0;
     Descriptor desc;
-    desc.start = olt_model::lfsr_start_group(lfsr, item.code_len, item.start_chip, 0, uint32_t(rng()), start);
+    desc.start = olt_model::lfsr_start_group(lfsr, item.code_len, item.start_chip, frac, uint32_t(rng()), start);
     desc.start.sec_len = uint16_t(item.sec_len);
-    desc.start.sec_slot = 3;
+    desc.start.sec_slot = uint8_t(item.sec_slot);
     desc.start.start_sec = uint16_t(item.start_sec);
-    desc.update.carr_rate = int32_t(std::lround((900.0 - 600.0 * c) * 4294967296.0 / olt_model::kSampleRate));
+    desc.update.carr_rate = item.fixed ? kAtLengthCarrier
+                                       : int32_t(std::lround((900.0 - 600.0 * c) * 4294967296.0 / olt_model::kSampleRate));
     desc.update.code_rate = kHighStartRate;
     desc.update.int_len = uint8_t(item.int_len);
-    desc.update.spacing = kHighStartSpacing;
+    desc.update.spacing = uint8_t(item.spacing);
     desc.update.carr_mode = true;
     desc.update.code_mode = true;
     desc.update.loop = default_loop_config();
     harness.write_descriptor(c, desc);
     expect_true(harness, harness.go(c), "go refused");
-    harness.log.info("channel %d: L %d, INT_LEN %d, SEC_LEN %d, START_SEC %d, START_CHIP %d", c, item.code_len,
-                     item.int_len, item.sec_len, item.start_sec, item.start_chip);
+
+    // Count the dumps due well before the end of the run
+    std::vector<uint64_t> dumps =
+        predict_dumps(start, item.start_chip, frac, kHighStartRate, item.code_len, 0, item.int_len, 200);
+    needed.push_back(size_t(std::count_if(dumps.begin(), dumps.end(), [&](uint64_t dump) { return dump + 200 <= end; })));
+    harness.log.info("channel %d: L %d, INT_LEN %d, SEC_LEN %d, START_SEC %d, START_CHIP %d, SEC_SLOT %d, %s stimulus, "
+                     "spacing %d, %zu dumps", c, item.code_len, item.int_len, item.sec_len, item.start_sec,
+                     item.start_chip, item.sec_slot, item.fixed ? "fixed" : "drawn", item.spacing, needed.back());
   }
 
-  // Run 20 periods of the longest code
-  uint64_t end = start + 20 * 175 + 200;
+  // Run ten periods of the longest code
   harness.set_epoch(start + 10 * 175 + 33, 400000);
-  while (harness.current_frame() < end) harness.run_frames(std::min<uint64_t>(1000, end - harness.current_frame()));
+  while (harness.current_frame() < end) {
+    harness.run_frames(std::min<uint64_t>(1000, end - harness.current_frame()));
+    harness.log.info("frame %llu: %llu dump records matched", (unsigned long long)harness.current_frame(),
+                     (unsigned long long)harness.dump_matches);
+  }
   harness.settle_and_check();
   for (int c = 0; c < count; c++) {
-    const AtLengthChannel& item = kAtLength[c];
-    size_t want = size_t(20 * 35 / (item.code_len * item.int_len));
-    std::printf("channel %d: %zu dump records\n", c, harness.matched_dumps[c].size());
-    if (harness.matched_dumps[c].size() < want) {
-      harness.log.error("channel %d: %zu dump records, expected at least %zu", c, harness.matched_dumps[c].size(), want);
+    std::printf("channel %d: %zu dump records, %zu expected\n", c, harness.matched_dumps[c].size(), needed[c]);
+    if (harness.matched_dumps[c].size() < needed[c]) {
+      harness.log.error("channel %d: %zu dump records, expected at least %zu", c, harness.matched_dumps[c].size(),
+                        needed[c]);
     }
   }
   expect_eq(harness, harness.meas_matches, 1, "measurement records matched");

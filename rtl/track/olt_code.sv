@@ -41,6 +41,7 @@ module olt_code
     output logic      [SecIndexWidth-1:0]                s6_sec_o,
     output logic      [    ChipWidth-1:0]                s6_gen_chip_o,
     output logic      [SecIndexWidth-1:0]                s6_gen_sec_o,
+    output logic      [  RewindWidth-1:0]                s6_gen_back_o,
     output logic      [              1:0][LfsrWidth-1:0] s6_lfsr_o,
     output logic      [HistoryLength-1:0]                s6_history_o,
     output olt_need_t                                    s6_need_o,
@@ -77,6 +78,7 @@ module olt_code
     logic [SecIndexWidth-1:0] sec;
     logic [ChipWidth-1:0] gen_chip;
     logic [SecIndexWidth-1:0] gen_sec;
+    logic [RewindWidth-1:0] gen_back;
     logic [1:0][LfsrWidth-1:0] lfsr;
     logic [HistoryLength-1:0] history;
     olt_need_t need;
@@ -181,6 +183,7 @@ module olt_code
         sec: s1_dyn_i.sec,
         gen_chip: s1_dyn_i.gen_chip,
         gen_sec: s1_dyn_i.gen_sec,
+        gen_back: s1_dyn_i.gen_back,
         lfsr: s1_dyn_i.lfsr,
         history: s1_dyn_i.history,
         need: s1_dyn_i.need
@@ -284,6 +287,7 @@ module olt_code
   logic [ChipWidth-1:0] gen_chip_next;
   logic gen_wrap;
   logic [SecIndexWidth-1:0] gen_sec_next;
+  logic [RewindWidth-1:0] gen_back_next;
   logic [1:0][LfsrWidth-1:0] lfsr_next;
   logic [HistoryLength-1:0] history_next;
   logic primary_multi;
@@ -296,7 +300,8 @@ module olt_code
   // An index at or above SEC_LEN runs on to 1,023, so it crosses words even
   // with a secondary code of one word
   assign secondary_multi = s3_sig_i.sec_len > SecLenWidth'(32) ||
-      (s3_sig_i.sec_len != '0 && SecLenWidth'(s3_gen_q.gen_sec) >= s3_sig_i.sec_len);
+      (s3_sig_i.sec_len != '0 && (SecLenWidth'(s3_gen_q.gen_sec) >= s3_sig_i.sec_len ||
+                                  SecLenWidth'(gen_sec_next) >= s3_sig_i.sec_len));
 
   always_comb begin
     logic primary_bit;
@@ -315,11 +320,11 @@ module olt_code
     gen_inc = s3_gen_q.gen_chip + ChipWidth'(1);
     gen_chip_next = s3_gen_q.gen_chip;
     gen_sec_next = s3_gen_q.gen_sec;
+    gen_back_next = s3_gen_q.gen_back;
     gen_wrap = 1'b0;
     lfsr_next = s3_gen_q.lfsr;
     history_next = s3_gen_q.history;
     enter_primary = 1'b0;
-    enter_secondary = 1'b0;
     if (gen_op) begin
       gen_wrap = gen_inc >= s3_sig_i.code_len;
       gen_chip_next = gen_wrap ? '0 : gen_inc;
@@ -333,14 +338,23 @@ module olt_code
               lfsr_step(s3_gen_q.lfsr[i], s3_sig_i.lfsr[i].taps, s3_sig_i.lfsr[i].stages);
         end
       end
-      if (gen_wrap) begin
+      // A fill that returns to the start period counts back up from START_SEC, because an
+      // index at or above SEC_LEN and index 0 both rewind to SEC_LEN - 1
+      if (gen_wrap && s3_gen_q.gen_back != '0) begin
+        gen_back_next = s3_gen_q.gen_back - RewindWidth'(1);
+        if (SecIndexWidth'(gen_back_next) <= s3_gen_q.sec) begin
+          gen_sec_next = s3_gen_q.sec - SecIndexWidth'(gen_back_next);
+        end else begin
+          gen_sec_next = sec_step(s3_gen_q.gen_sec, s3_sig_i.sec_len);
+        end
+      end else if (gen_wrap) begin
         gen_sec_next = sec_step(s3_gen_q.gen_sec, s3_sig_i.sec_len);
       end
-      enter_primary   = primary_multi && gen_chip_next[4:0] == 5'd0;
-      enter_secondary = secondary_multi && gen_wrap && gen_sec_next[4:0] == 5'd0;
+      enter_primary = primary_multi && gen_chip_next[4:0] == 5'd0;
     end else if (s3_rewind_q) begin
       if (s3_gen_q.gen_chip == '0) begin
         gen_chip_next = s3_sig_i.code_len - ChipWidth'(1);
+        gen_back_next = s3_gen_q.gen_back + RewindWidth'(1);
         if (s3_gen_q.gen_sec != '0) begin
           gen_sec_next = s3_gen_q.gen_sec - SecIndexWidth'(1);
         end else if (s3_sig_i.sec_len != '0) begin
@@ -354,6 +368,9 @@ module olt_code
     end
   end
 
+  // Entering a secondary word
+  assign enter_secondary = secondary_multi && gen_wrap && gen_sec_next[4:0] == 5'd0;
+
   logic s4_run_q;
   logic s4_enter_primary_q;
   logic s4_enter_secondary_q;
@@ -364,6 +381,7 @@ module olt_code
   logic [SecIndexWidth-1:0] s4_sec_q;
   logic [ChipWidth-1:0] s4_gen_chip_q;
   logic [SecIndexWidth-1:0] s4_gen_sec_q;
+  logic [RewindWidth-1:0] s4_gen_back_q;
   logic [1:0][LfsrWidth-1:0] s4_lfsr_q;
   logic [HistoryLength-1:0] s4_history_q;
   olt_need_t s4_need_q;
@@ -392,6 +410,7 @@ module olt_code
     s4_sec_q <= sec_next;
     s4_gen_chip_q <= gen_chip_next;
     s4_gen_sec_q <= gen_sec_next;
+    s4_gen_back_q <= gen_back_next;
     s4_lfsr_q <= lfsr_next;
     s4_history_q <= history_next;
     s4_need_q <= s3_gen_q.need;
@@ -413,6 +432,7 @@ module olt_code
   logic [SecWordWidth-1:0] secondary_last;
   logic [SecWordWidth-1:0] secondary_after;
   logic secondary_beyond;
+  logic secondary_through;
   logic [CodeAddrWidth-1:0] primary_base;
   logic [CodeAddrWidth-1:0] secondary_base;
 
@@ -423,8 +443,13 @@ module olt_code
   assign secondary_last = SecWordWidth'((s4_cfg_q.sec_len - SecLenWidth'(1)) >> 5);
   assign secondary_beyond = SecLenWidth'(s4_gen_sec_q) >= s4_cfg_q.sec_len;
 
+  // Flag a fill that counts up through SEC_LEN to a start period at or above it
+  assign secondary_through = s4_gen_back_q != '0 && s4_cfg_q.sec_len != '0 &&
+      SecLenWidth'(s4_sec_q) >= s4_cfg_q.sec_len;
+
   // Word 0 follows word 31, and the last word of SEC_LEN for an index below SEC_LEN
-  assign secondary_after = (secondary_cur == secondary_last && !secondary_beyond) ? '0 :
+  assign secondary_after =
+      (secondary_cur == secondary_last && !secondary_beyond && !secondary_through) ? '0 :
       secondary_cur + SecWordWidth'(1);
   assign primary_base = CodeAddrWidth'({s4_cfg_q.mem_slot, 8'd0}) +
       CodeAddrWidth'({s4_cfg_q.mem_slot, 6'd0});
@@ -437,7 +462,7 @@ module olt_code
       need.pri_next = s4_cfg_q.code_src == CodeMemory && s4_cfg_q.code_len > ChipWidth'(32);
       need.sec_cur = s4_cfg_q.sec_len != '0;
       need.sec_next = s4_cfg_q.sec_len > SecLenWidth'(32) ||
-          (s4_cfg_q.sec_len != '0 && secondary_beyond);
+          (s4_cfg_q.sec_len != '0 && secondary_beyond) || secondary_through;
     end
     if (s4_enter_primary_q) begin
       need.pri_next = 1'b1;
@@ -490,6 +515,7 @@ module olt_code
   logic [SecIndexWidth-1:0] s5_sec_q;
   logic [ChipWidth-1:0] s5_gen_chip_q;
   logic [SecIndexWidth-1:0] s5_gen_sec_q;
+  logic [RewindWidth-1:0] s5_gen_back_q;
   logic [1:0][LfsrWidth-1:0] s5_lfsr_q;
   logic [HistoryLength-1:0] s5_history_q;
   olt_need_t s5_need_q;
@@ -512,6 +538,7 @@ module olt_code
     s5_sec_q <= s4_sec_q;
     s5_gen_chip_q <= s4_gen_chip_q;
     s5_gen_sec_q <= s4_gen_sec_q;
+    s5_gen_back_q <= s4_gen_back_q;
     s5_lfsr_q <= s4_lfsr_q;
     s5_history_q <= s4_history_q;
     s5_need_q <= need_left;
@@ -523,6 +550,7 @@ module olt_code
     s6_sec_o <= s5_sec_q;
     s6_gen_chip_o <= s5_gen_chip_q;
     s6_gen_sec_o <= s5_gen_sec_q;
+    s6_gen_back_o <= s5_gen_back_q;
     s6_lfsr_o <= s5_lfsr_q;
     s6_history_o <= s5_history_q;
     s6_need_o <= s5_need_q;

@@ -316,6 +316,7 @@ module olt_lane_core
   logic [SecIndexWidth-1:0] s6_sec;
   logic [ChipWidth-1:0] s6_gen_chip;
   logic [SecIndexWidth-1:0] s6_gen_sec;
+  logic [RewindWidth-1:0] s6_gen_back;
   logic [1:0][LfsrWidth-1:0] s6_lfsr;
   logic [HistoryLength-1:0] s6_history;
   olt_need_t s6_need;
@@ -346,6 +347,7 @@ module olt_lane_core
       .s6_sec_o     (s6_sec),
       .s6_gen_chip_o(s6_gen_chip),
       .s6_gen_sec_o (s6_gen_sec),
+      .s6_gen_back_o(s6_gen_back),
       .s6_lfsr_o    (s6_lfsr),
       .s6_history_o (s6_history),
       .s6_need_o    (s6_need),
@@ -609,6 +611,7 @@ module olt_lane_core
     dyn_wdata.awaiting = k6_q.awaiting;
     dyn_wdata.gen_chip = s6_gen_chip;
     dyn_wdata.gen_sec = s6_gen_sec;
+    dyn_wdata.gen_back = s6_gen_back;
     dyn_wdata.lfsr = s6_lfsr;
     dyn_wdata.history = s6_history;
     dyn_wdata.need = s6_need;

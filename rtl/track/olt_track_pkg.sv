@@ -89,6 +89,7 @@ package olt_track_pkg;
     logic awaiting;
     logic [ChipWidth-1:0] gen_chip;
     logic [SecIndexWidth-1:0] gen_sec;
+    logic [RewindWidth-1:0] gen_back;
     logic [1:0][LfsrWidth-1:0] lfsr;
     logic [HistoryLength-1:0] history;
     olt_need_t need;
