@@ -65,14 +65,15 @@ set_output_delay -clock clk_io -min $io_min [all_outputs]
 set_load 2.0 [all_outputs]
 
 # Nets with logic on both sides of a partition boundary. Each entry sets the maximum delay
-# outside one port, so the unit keeps the rest of the cycle for its own logic. On every such
-# net the output delay of the driving port and the input delay of the receiving port add up
-# to at least 2,213 ps (the cycle less 20 ps of uncertainty, plus 150 ps of wire between the
-# layouts), and through a partition that passes the net on, its input and output delays leave
-# it its own share. The APB address and data reach the register ports of the units as wires
-# through olt_regs from pins timed a third of the cycle outside the block, so those ports leave
-# that third and the wires. An entry on one bit of a bus follows the entry on the bus and
-# overrides it.
+# outside one port, so the unit keeps the rest of the cycle for its own logic. On every such net
+# the output delay of the driving port and the input delay of the receiving port add up to at
+# least 2,213 ps (the cycle less 20 ps of uncertainty, plus 150 ps of wire between the layouts),
+# and through a partition that passes the net on, its input and output delays leave it its own
+# share. A registered driver whose receiver keeps more than two thirds of the cycle gets an
+# entry too, so that the pair adds up the same way. The APB address and data reach the register
+# ports of the units as wires through olt_regs from pins timed a third of the cycle outside the
+# block, so those ports leave that third and the wires. An entry on one bit of a bus follows the
+# entry on the bus and overrides it.
 set port_delays {
   {olt_regs acq_csr_req_o[53] out 630 "APB request valid decoded here, into olt_acq_control"}
   {olt_regs code_csr_req_o[53] out 720 "APB request valid decoded here, into olt_codemem"}
@@ -82,17 +83,21 @@ set port_delays {
   {olt_regs dma_csr_req_o[53] out 810 "APB request valid decoded here, into olt_dma"}
   {olt_regs loop_csr_req_o[53] out 600 "APB request valid decoded here, into olt_loop_engine"}
   {olt_regs time_csr_req_o[53] out 880 "APB request valid decoded here, into olt_time"}
+  {olt_regs srst_req_o out 1603 "soft resets from flops, into the lane kill of olt_ctx_shared"}
   {olt_regs code_csr_rsp_i in 1350 "code SRAM window answer, muxed in olt_codemem"}
   {olt_regs code_csr_rsp_i[33] in 910 "window ready of olt_codemem, decoded from its arbiter"}
   {olt_regs time_csr_rsp_i in 1680 "time base read data, muxed from its request in the same cycle"}
   {olt_regs time_csr_rsp_i[32] in 1690 "time base refusal, checked on the request in the same cycle"}
   {olt_regs time_csr_rsp_i[33] in 694 "time base ready, registered in olt_time, so a third of the cycle"}
-  {olt_regs irq_event_i in 1440 "events decoded in olt_ctx_shared and olt_acq_control"}
+  {olt_regs irq_event_i in 1519 "events from flops of every unit and decoded in olt_ctx_shared and olt_acq_control"}
   {olt_regs srst_busy_i in 760 "soft-reset busy decoded in olt_ctx_shared, olt_dma and olt_acq_control"}
   {olt_time csr_req_i in 980 "address and data wired through olt_regs from the APB pins"}
   {olt_time csr_req_i[53] in 1350 "request valid decoded in olt_regs"}
   {olt_time csr_rsp_o out 540 "read data muxed from the request, into the read data of olt_regs"}
   {olt_time csr_rsp_o[32] out 540 "refusal checked on the request, into the completion of olt_regs"}
+  {olt_time csr_rsp_o[33] out 1519 "time base ready from flops, into the completion of olt_regs"}
+  {olt_time frame_o out 1553 "frame from flops, into the frame line and measurement enable of olt_ctx_shared"}
+  {olt_time slot_o out 1783 "read slot from flops, into the slot choice of olt_ctx_shared and the stage slots of olt_lane_core"}
   {olt_dfe csr_req_i in 910 "address and data wired through olt_regs from the APB pins"}
   {olt_dfe csr_req_i[53] in 1420 "request valid decoded in olt_regs"}
   {olt_codemem csr_req_i in 1440 "address and data wired through olt_regs from the APB pins"}
@@ -106,9 +111,12 @@ set port_delays {
   {olt_dma meas_rd_data_i in 1310 "measurement entry read mux in olt_ctx_shared"}
   {olt_dma meas_rd_en_o out 870 "measurement read enable, decoded in olt_ctx_shared"}
   {olt_dma rec_ready_o out 1670 "record ready, into the update and record stage of olt_loop_engine"}
+  {olt_dma meas_release_o out 1533 "measurement release from flops, into the measurement enable of olt_ctx_shared"}
+  {olt_dma srst_busy_o out 1453 "soft-reset busy from flops, into the request stall of olt_regs"}
   {olt_lane_ctx_dyn kill_i in 1320 "lane kill formed from the soft reset in olt_ctx_shared"}
   {olt_lane_ctx_dyn s0_valid_i in 1400 "stage 0 valid formed from the frame valid and the kill in olt_lane_core"}
   {olt_lane_ctx_dyn s6_refused_i in 1150 "start refusal of stage 6, compared in olt_lane_core"}
+  {olt_lane_ctx_dyn stage_slot_o out 1783 "stage slots from flops, into the start checks of olt_lane_core"}
   {olt_lane_ctx_acc s0_valid_i in 1400 "stage 0 valid formed from the frame valid and the kill in olt_lane_core"}
   {olt_lane_ctx_acc s6_refused_i in 1150 "start refusal of stage 6, compared in olt_lane_core"}
   {olt_lane_core arm_early_i in 540 "early ARM records of olt_ctx_shared, selected by stage slot here"}
@@ -120,7 +128,7 @@ set port_delays {
   {olt_lane_core meas_en_i in 1200 "measurement enable formed from the frame and slot in olt_ctx_shared"}
   {olt_lane_core slot_i in 870 "read slot of olt_time, passed on to the take of GO and stop"}
   {olt_lane_core stage_i in 820 "staged start of olt_ctx_shared, passed on to the stage take and the lane gate"}
-  {olt_lane_core stage_slot_i in 360 "stage slots of olt_lane_ctx, into the start checks and on to olt_ctx_shared"}
+  {olt_lane_core stage_slot_i in 430 "stage slots of olt_lane_ctx_dyn (stage 0 of olt_time), into the start checks and on to olt_ctx_shared"}
   {olt_lane_core update_slot_i in 1670 "loop update slot, routed from the channel number in olt_ctx_shared"}
   {olt_lane_core update_we_i in 1400 "loop update write, routed by lane in olt_ctx_shared"}
   {olt_lane_core code_req_o out 1380 "code request, arbitrated in olt_codemem"}
@@ -159,6 +167,9 @@ set port_delays {
   {olt_ctx_shared dump_valid_o out 1670 "dump valid, passed on to the loop clock gates in olt_loop_engine"}
   {olt_ctx_shared epoch_drop_o out 780 "epoch drop event, into the interrupt status of olt_regs"}
   {olt_ctx_shared kill_o out 1210 "lane kill, into the read stage of olt_lane_core and olt_lane_ctx"}
+  {olt_ctx_shared lane_arm_early_o out 1673 "early ARM records from flops, selected by stage slot in olt_lane_core"}
+  {olt_ctx_shared lane_arm_int_len_o out 1783 "early ARM lengths from flops, selected by stage slot in olt_lane_core"}
+  {olt_ctx_shared lane_stage_o out 1393 "staged start from flops, into the stage take and the lane gate of olt_lane_core"}
   {olt_ctx_shared lane_go_o out 1130 "slot choice of GO, into the read stage of olt_lane_core"}
   {olt_ctx_shared lane_stop_o out 1090 "slot choice of stop, into the read stage of olt_lane_core"}
   {olt_ctx_shared lane_update_slot_o out 560 "loop update slot, into the pending buffer of olt_lane_core"}
@@ -181,6 +192,8 @@ set port_delays {
   {olt_loop_engine dump_ready_o out 1350 "dump ready, into the dump queue of olt_ctx_shared"}
   {olt_loop_engine gate_en_o out 690 "loop clock enable formed from dump_valid_i, into the gates of the loop units"}
   {olt_loop_engine integ_o out 850 "integrator state with its reseed, into olt_loop_filter"}
+  {olt_loop_engine update_o out 1783 "loop update from flops, routed on to the lanes in olt_ctx_shared"}
+  {olt_loop_engine update_valid_o out 1443 "loop update valid from flops, routed on to the lanes in olt_ctx_shared"}
   {olt_cordic gate_en_i in 1530 "loop clock enable of olt_loop_engine, into the clock gate at its tree root"}
   {olt_cordic req_i in 1350 "CORDIC request, merged in olt_loop_engine from olt_loop_disc and olt_lock_cn0"}
   {olt_loop_disc gate_en_i in 1530 "loop clock enable of olt_loop_engine, into the clock gate at its tree root"}
@@ -208,6 +221,7 @@ set port_delays {
   {olt_acq_control peak_wake_o out 963 "peak wake from the idle flags, into the gate of olt_peak"}
   {olt_acq_control rd_en_o out 910 "snapshot read request, into the bank address mux of olt_acqbuf"}
   {olt_acq_control refused_o out 940 "refused search, into the capture cancel of olt_acqbuf"}
+  {olt_acq_control srst_busy_o out 1453 "soft-reset busy from flops, into the request stall of olt_regs"}
   {olt_acqbuf cap_cancel_i in 1290 "capture cancel decoded in olt_acq_control"}
   {olt_acqbuf cap_len_i in 1030 "capture length of olt_acq_control"}
   {olt_acqbuf rd_en_i in 1310 "snapshot read request of olt_acq_control"}
@@ -219,6 +233,8 @@ set port_delays {
   {olt_acq_chain run_i in 1563 "array clock enable of olt_acq_control passed through olt_acq_feed"}
   {olt_peak wake_i in 1250 "peak wake from the idle flags in olt_acq_control"}
   {olt_peak ho_busy_o out 990 "hand-off busy, into the sequencer of olt_acq_control"}
+  {olt_peak ho_done_o out 1223 "hand-off done from flops, into the failure event of olt_acq_control"}
+  {olt_peak ho_ok_o out 1203 "hand-off result from flops, into the failure event of olt_acq_control"}
 }
 
 # Apply the entries of this unit, and stop on a port that the unit does not have
