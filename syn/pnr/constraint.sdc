@@ -159,7 +159,7 @@ set port_delays {
   {olt_ctx_shared lane_take_stop_i in 1520 "take of a stop in the read stage of olt_lane_core"}
   {olt_ctx_shared meas_rd_en_i in 1350 "measurement read enable decoded in olt_dma"}
   {olt_ctx_shared meas_release_i in 680 "measurement release of olt_dma, passed on to the measurement enable"}
-  {olt_ctx_shared slot_i in 640 "read slot of olt_time, passed on to the slot choice of GO, stop and ARM"}
+  {olt_ctx_shared slot_i in 430 "read slot of olt_time, passed on to the slot choice of GO, stop and ARM"}
   {olt_ctx_shared srst_req_i in 610 "soft reset of olt_regs, passed on as the lane kill"}
   {olt_ctx_shared update_i in 430 "loop update of olt_loop_engine, routed on to the lanes"}
   {olt_ctx_shared update_valid_i in 770 "loop update valid of olt_loop_engine, routed on to the lanes"}
