@@ -143,7 +143,12 @@ export CTS_ARGS = $(OLT_CTS_ARGS_$(OLT_UNIT))
 # first run. Repair hold with 20 ps of margin; a wider margin reaches thousands of
 # flop-to-flop paths and the resizer's buffer limit.
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN ?= 20
+# olt_lane_core's first layout on the present RTL missed setup at WC on its start refusal check
+# and hold at BC by 6.82 ps after the detailed route, so it is repaired with wider margins
+OLT_SETUP_MARGIN_olt_lane_core = 40
+OLT_HOLD_MARGIN_olt_lane_core = 30
+export SETUP_SLACK_MARGIN ?= $(or $(OLT_SETUP_MARGIN_$(OLT_UNIT)),0)
+export HOLD_SLACK_MARGIN ?= $(or $(OLT_HOLD_MARGIN_$(OLT_UNIT)),20)
 
 # Repair after clock tree synthesis with clk_io at the unit's own new tree, in place of the
 # flow's repair at that step, which sees only the table entry of constraint.sdc

@@ -117,6 +117,10 @@ set port_delays {
   {olt_lane_ctx_dyn s0_valid_i in 1400 "stage 0 valid formed from the frame valid and the kill in olt_lane_core"}
   {olt_lane_ctx_dyn s6_refused_i in 1150 "start refusal of stage 6, compared in olt_lane_core"}
   {olt_lane_ctx_dyn stage_slot_o out 1783 "stage slots from flops, into the start checks of olt_lane_core"}
+  {olt_lane_ctx_dyn stage_slot_o[20] out 1893 "stage 6 slot from a flop, through the start refusal check of olt_lane_core"}
+  {olt_lane_ctx_dyn stage_slot_o[21] out 1893 "stage 6 slot from a flop, through the start refusal check of olt_lane_core"}
+  {olt_lane_ctx_dyn stage_slot_o[22] out 1893 "stage 6 slot from a flop, through the start refusal check of olt_lane_core"}
+  {olt_lane_ctx_dyn stage_slot_o[23] out 1893 "stage 6 slot from a flop, through the start refusal check of olt_lane_core"}
   {olt_lane_ctx_acc s0_valid_i in 1400 "stage 0 valid formed from the frame valid and the kill in olt_lane_core"}
   {olt_lane_ctx_acc s6_refused_i in 1150 "start refusal of stage 6, compared in olt_lane_core"}
   {olt_lane_core arm_early_i in 540 "early ARM records of olt_ctx_shared, selected by stage slot here"}
@@ -129,6 +133,10 @@ set port_delays {
   {olt_lane_core slot_i in 870 "read slot of olt_time, passed on to the take of GO and stop"}
   {olt_lane_core stage_i in 820 "staged start of olt_ctx_shared, passed on to the stage take and the lane gate"}
   {olt_lane_core stage_slot_i in 430 "stage slots of olt_lane_ctx_dyn (stage 0 of olt_time), into the start checks and on to olt_ctx_shared"}
+  {olt_lane_core stage_slot_i[24] in 320 "stage 6 slot of olt_lane_ctx_dyn, through the start refusal check to s6_refused_o"}
+  {olt_lane_core stage_slot_i[25] in 320 "stage 6 slot of olt_lane_ctx_dyn, through the start refusal check to s6_refused_o"}
+  {olt_lane_core stage_slot_i[26] in 320 "stage 6 slot of olt_lane_ctx_dyn, through the start refusal check to s6_refused_o"}
+  {olt_lane_core stage_slot_i[27] in 320 "stage 6 slot of olt_lane_ctx_dyn, through the start refusal check to s6_refused_o"}
   {olt_lane_core update_slot_i in 1670 "loop update slot, routed from the channel number in olt_ctx_shared"}
   {olt_lane_core update_we_i in 1400 "loop update write, routed by lane in olt_ctx_shared"}
   {olt_lane_core code_req_o out 1380 "code request, arbitrated in olt_codemem"}
