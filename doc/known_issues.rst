@@ -18,72 +18,57 @@ Missed targets and sizes
    * - Layout
      - ``make pnr`` lays out the block as the 19 partitions of the README,
        each below the specification's limit of 40,000 cells in the flow's
-       synthesis. 16 of them pass sign-off (``doc/design/implementation.rst``,
-       section Sign-off of the partitions). The misses and gaps:
+       synthesis. 17 of them pass sign-off (README). The misses and gaps:
 
-       * ``olt_loop_engine`` missed after two attempts. The second routed
-         every net with no DRC violation and missed setup at WC by
-         57.26 ps on one endpoint, which is not known because its reports
-         were lost with the machine.
-       * ``olt_ctx_shared`` missed after two attempts. The first was still
-         in global routing after 95 minutes. The second, with its macro
-         pins facing the core, passed global routing and was killed by the
-         machine's memory at 17.0 GB in the first detailed-route iteration
-         while another layout ran beside it.
-       * ``olt_lane_core`` missed after three attempts. The third, on the
-         present RTL (three threads, 18 %), passed global routing, ended its
-         first detailed-route iteration with 8,325 violations and was killed
-         by the machine's memory at 13.3 GB, 52 minutes into the route,
-         while a full-design synthesis ran beside it. The first two: The first stopped in
-         global routing with 12 overflows at its die edge (12 %
-         utilization). The second, with its pins on two layers an edge at
-         18 % and the layer adjustment of 0.10 in effect, passed global
-         routing, ended its first detailed-route iteration with 8,485
-         violations and had 6,736 at half of the second when the machine's
-         memory killed it at 13.5 GB. Its macro pins still face the die
-         edge.
-       * ``olt_peak`` changed (detection and the hand-off's LFSR) after
-         its passing layout and has not been laid out again.
-         ``olt_ctx_shared`` changed (``LATENCY_MAX`` decode) and was not
-         laid out on the present RTL either.
-       * The loop clock enable entries of ``olt_cordic``,
-         ``olt_loop_disc``, ``olt_lock_cn0``, ``olt_loop_filter``,
-         ``olt_loop_engine`` and ``olt_ctx_shared`` postdate their
-         layouts. ``make pnr_retime`` could not run, because no routed
-         layout of an earlier session is in this tree's build folder.
-       * Of the routed layouts made before the port table, those that
-         ``make pnr_retime`` timed against it pass, ``olt_acq_control`` by
-         only +2.61 ps at WC. ``olt_regs``, ``olt_dfe``, ``olt_codemem``,
-         ``olt_acqbuf``, the two context banks, ``olt_cordic`` and
-         ``olt_loop_disc`` have not been timed against it.
+       * ``olt_lane_core`` missed after two attempts on the present RTL.
+         Both routed every net with no DRC violation. The first missed
+         setup at WC by 91.65 ps on the start refusal check
+         (``s6_refused_o``) and hold at BC by 6.82 ps. The second, with
+         more of the cycle for that check and wider repair margins, met
+         it but missed setup at WC by 83.99 ps on 8 endpoints behind the
+         hold buffers of its context inputs, and hold at BC by 3.97 ps on
+         one (``doc/design/implementation.rst``, Layouts of the present RTL
+         and port table).
+       * ``olt_loop_engine`` missed after two attempts on an earlier port
+         table, by 57.26 ps at WC on one endpoint that is not known, and
+         was not laid out against its present entries (``update_o`` at
+         1,783 ps and ``update_valid_o`` at 1,443 ps, which ``make ports``
+         passes by +141.5 and +457.0 ps). Its detailed route takes 17 GB,
+         so it needs the machine alone, and the time went to
+         ``olt_lane_core``.
+       * ``olt_ctx_shared`` passes only through ``make pnr_retime`` of a
+         layout made before the last entries of the table, by +0.17 ps at
+         WC (``srst_req_i`` to ``kill_o``). Its own sign-off, on the table
+         of that time, missed by 11.82 ps.
+       * ``olt_dfe``, ``olt_codemem`` and ``olt_acqbuf`` pass with layouts
+         made before their port entries, which they have not been timed
+         against, and which are not in this tree's build folder.
        * The repair sees one corner's port latency at both corners, and
          sign-off takes the mean insertion delay without the spread of the
          tree.
    * - Gate-level simulation
-     - On the present RTL, ``make gates_reduced`` built the whole reduced
-       netlist (303,381 cells in 1,184 s) and was then stopped to free the
-       machine's memory for a layout, so neither the Icarus reset check nor
-       ``top_track`` or ``top_gate_path`` has run on that netlist. On the
-       RTL before the lane clock enable change, the whole reduced netlist of ``make gates_reduced`` (``Lanes = 1``,
-       ``Cells = 64``) passes ``top_track`` and ``top_gate_path`` bit for bit
-       and leaves reset from X in Icarus with every control output known,
-       on the present RTL (README). The full-size block has not been
-       simulated as gates. At full size only ``olt_regs``, ``olt_time``,
-       ``olt_dfe``, ``olt_codemem``, ``olt_dma`` and ``olt_loop`` were,
-       inside the RTL of the rest (``make gates``), on the RTL before the
-       idle clock gates, the first-dump rule and the notch change. No delays are simulated. The gate-level
-       netlists keep the merge probe register of ``olt_ctx_shared`` for the
-       harness, which the netlist of ``make synth`` does not have.
+     - On the present RTL, the whole reduced netlist of ``make
+       gates_reduced`` (``Lanes = 1``, ``Cells = 64``, 303,355 cells)
+       passes ``top_track`` and ``top_gate_path`` bit for bit and leaves
+       reset from X in Icarus with every control output known (README).
+       The full-size block has not been simulated as gates. At full size
+       only ``olt_regs``, ``olt_time``, ``olt_dfe``, ``olt_codemem``,
+       ``olt_dma`` and ``olt_loop`` were, inside the RTL of the rest
+       (``make gates``), on the RTL before the idle clock gates, the
+       first-dump rule and the notch change. No delays are simulated. The
+       gate-level netlists keep the merge probe register of
+       ``olt_ctx_shared`` for the harness, which the netlist of ``make
+       synth`` does not have.
    * - CI time
      - CI is aimed at half an hour. The last ``.ci/run`` on the present RTL
-       took 79 min 23 s (4,763 s) on two cores of a machine whose other six
-       cores ran two layouts, a full-design synthesis and a gate-level
-       build, so it is no measure of an idle machine. The run before it
-       took 33 min 5 s on two cores beside a full-design synthesis. No run on an idle machine was made. Earlier runs on two loaded cores and their stage times are in
-       ``doc/verification.rst`` (CI time). Most of the time is simulation
-       of the design, and the longest runs, such as ``top_e1_track`` and
-       ``top_jammer_cn0``, need their full C/N0 windows. The concurrent
-       assertions add to it, and no cheaper form of them has been tried.
+       took 38 min 6 s (2,286 s) under ``taskset -c 2,3`` while layouts ran
+       on the other six cores, so it is no measure of an idle machine, and
+       no run on an idle machine was made. Earlier runs on two loaded cores
+       and their stage times are in ``doc/verification.rst`` (CI time).
+       Most of the time is simulation of the design, and the longest runs,
+       such as ``top_e1_track`` and ``top_jammer_cn0``, need their full
+       C/N0 windows. The concurrent assertions add to it, and no cheaper
+       form of them has been tried.
    * - Loop multiplier margin
      - The loop engine alone meets 480 MHz by +42.1 ps (``make synth
        SYN_TOP=olt_loop SYN_FILELIST=rtl/olt_loop.f``), on the discriminator
@@ -155,14 +140,19 @@ Tests not run, failing or weak
        ``top_jammer_band1`` (about 4.4 million cycles) was moved there as
        well to shorten CI, and its seed 2 still runs in CI. ``top_count_carry``
        is there because it needs a second harness build of several minutes. On the
-       RTL before the registered lane clock enable and the code generator
-       and acquisition mends, one ``make test_long TEST_JOBS=4`` run on four
-       cores, with the Python environment of ``.ci/run`` on the path, passed
-       every row, and it has not been run since: ``acq_cold`` (808 s), ``top_count_carry`` seeds 1 and 2,
-       ``top_int_change_ca``, ``top_20ms``, ``top_meas_hold``,
+       present RTL, one ``make test_long TEST_JOBS=2`` run on two cores,
+       with the Python environment of ``.ci/run`` on the path, passed all 8
+       runs in 947 s: ``acq_cold`` (947 s), ``top_count_carry`` seeds 1
+       and 2, ``top_int_change_ca``, ``top_20ms``, ``top_meas_hold``,
        ``top_jammer_cn0`` seeds 2 and 3 and ``top_jammer_band1`` seed 1.
        ``make test_long``, unlike ``.ci/run``, does not install SciPy,
        which the jammer runs need.
+   * - Full-design synthesis
+     - ``make synth`` of the whole block was not run on the present RTL,
+       because the time went to the layouts. Its last run, on the RTL
+       before the counted rewind of the code generator, met 480 MHz by
+       +111.1 ps (README). ``make ports`` gives the changed ``olt_lane_core``
+       +96.9 ps on its own netlist.
    * - Closing edge of the lane clock
      - The last edge before a lane's clock gate closes clears the stage
        valid flags unless an event in that cycle keeps the gate open. No
@@ -374,16 +364,19 @@ Design weaknesses
        and the armed store run on the free clock, so that an event needs no
        lane clock in its own cycle. The stage 1 registers take a new pass in
        every frame cycle also on an idle lane.
-   * - Port table entries of registered drivers
-     - Where a registered output feeds a receiver whose entry is below a
-       third of the cycle, only the receiver has an entry, so nothing
-       times the driver against the time the receiver assumes. This holds
-       for ``lane_arm_early_o`` (540), ``lane_arm_int_len_o`` (430), the
-       stage slots (360), ``update_o`` (430), ``srst_req_o`` (610),
-       ``frame_o`` (660), ``slot_o`` (640) and ``meas_release_o`` (680). The
-       hand-off request of ``olt_peak`` into ``olt_ctx_shared`` reaches it at
-       about 512 ps on synthesized netlists against the 694 ps assumed,
-       which leaves less than the table's usual allowance for wires.
+   * - Port table pairs without a driver entry
+     - The APB address, write flag and data reach ``csr_req_i`` of every
+       unit as wires through ``olt_regs`` from pins timed a third of the
+       cycle outside the block, so the entries of those receivers (910 to
+       1,440 ps) are not paired with an output entry. They leave that third
+       and the wires of ``olt_regs``. ``kill_o`` of ``olt_ctx_shared``
+       (1,210 ps) also reaches ``kill_i`` of ``olt_lane_ctx_acc``, which
+       has no entry, because synthesis removes the logic behind that input.
+       Every other receiver entry is paired with its driver so that the two
+       add up to at least 2,213 ps. The hand-off request of ``olt_peak``
+       into ``olt_ctx_shared`` reaches it at about 512 ps on synthesized
+       netlists against the 694 ps assumed, which leaves less than the
+       table's usual allowance for wires.
    * - Unused flush inputs
      - ``olt_lock_cn0``, ``olt_loop_disc`` and ``olt_loop_filter`` have a
        ``flush_i`` input that ``olt_loop`` ties low. The input and the logic

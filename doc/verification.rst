@@ -1992,18 +1992,16 @@ of which 106 are top-level runs that write coverage data), reported by
 Status
 ------
 
-One test in ``dv/tests/suite.txt`` carries the known-issue flag
-(``top_sec_start_at_len``, two seeds), and every other run must pass for
-CI to pass. The last ``.ci/run`` on the present RTL, in a clean clone with
-an empty ``HOME`` on two cores of a loaded machine, passed lint, elab, 125
-test runs with the 2 known-issue runs failing as listed, coverage (98.9 %
-of lines, 98.0 % of branches), 121 properties and the mutants (25 killed,
-4 proved equivalent, 1 waived) in 79 min 23 s. The figures in a row of the test plan come from
-the run that the row names. The tests of ``make test_long`` passed in one
-``make test_long TEST_JOBS=4`` run on the RTL before the lane clock enable
-change, and have not run since, the three jammer
-runs with the Python environment of ``.ci/run`` on the path
-(``doc/known_issues.rst``).
+No test in ``dv/tests/suite.txt`` carries the known-issue flag, and every
+run must pass for CI to pass. The last ``.ci/run`` on the present RTL, in a
+clean clone with an empty ``HOME`` under ``taskset -c 2,3`` while layouts
+ran on the other cores, passed lint, elab, 127 test runs, coverage
+(98.9 % of lines, 98.1 % of branches), 121 properties and the mutants (25
+killed, 4 proved equivalent, 1 waived) in 38 min 6 s (2,286 s). The
+figures in a row of the test plan come from the run that the row names.
+The 8 runs of ``make test_long`` passed in one ``make test_long
+TEST_JOBS=2`` run on the present RTL in 947 s, with the Python environment
+of ``.ci/run`` on the path (``doc/known_issues.rst``).
 
 The earlier coverage run above was made under ``taskset -c 0,1`` on a
 loaded machine from a shell without SciPy, and 104 of its 111 runs passed.

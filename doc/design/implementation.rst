@@ -560,9 +560,9 @@ delay buffers and built a tree of up to 11 ns.
      - Note
    * - ``olt_lane_ctx_dyn``
      - ``olt_lane_ctx``
-     - 23,524
+     - 25,396
      - Per-sample state and tap offset banks of twelve slots in flops,
-       4,901 flops, no macro. Eight instances, laid out once
+       4,966 flops, no macro. Eight instances, laid out once
    * - ``olt_lane_ctx_acc``
      - ``olt_lane_ctx``
      - 28,697
@@ -570,13 +570,13 @@ delay buffers and built a tree of up to 11 ns.
        flops, 5,913 flops, no macro. Eight instances, laid out once
    * - ``olt_lane_core``
      - ``olt_lane``
-     - 18,526
+     - 18,784
      - Read stage, code generator, correlator, start control and dump
        output, with four ``fakeregfile_32x46`` macros. 5,667 port bits, so
-       its core is laid out at 12 % utilization
+       its core is laid out at 18 % utilization
    * - ``olt_ctx_shared``, ``Lanes = 1``
      - ``olt_ctx``
-     - 22,907
+     - 22,891
      - Shadow descriptors, fetch, dump queue, measurement latch, registers
        and flags, hand-off, merge monitor, frame line and soft reset
    * - ``olt_lane_ctx``
@@ -826,11 +826,11 @@ for ``olt_acq_control``, ``olt_acq_feed``, ``olt_acq_chain`` and
      - Worst slack through an entry (ps)
      - Worst setup slack of the unit (ps)
    * - ``olt_regs``
-     - 15
+     - 16
      - +96.5 (``time_csr_rsp_i``)
      - +96.5
    * - ``olt_time``
-     - 4
+     - 7
      - +88.5 (``csr_req_i``)
      - +88.5
    * - ``olt_dfe``
@@ -842,7 +842,7 @@ for ``olt_acq_control``, ``olt_acq_feed``, ``olt_acq_chain`` and
      - +231.4 (``csr_req_i``)
      - +231.4
    * - ``olt_dma``
-     - 5
+     - 7
      - +149.1 (``rec_ready_o``)
      - +149.1
    * - ``olt_lane_ctx_acc``
@@ -850,19 +850,19 @@ for ``olt_acq_control``, ``olt_acq_feed``, ``olt_acq_chain`` and
      - +570.9 (``s0_valid_i``)
      - +570.9
    * - ``olt_lane_ctx_dyn``
-     - 3
-     - +461.6 (``s0_valid_i``)
-     - +461.6
+     - 4
+     - +173.0 (``stage_slot_o``)
+     - +173.0
    * - ``olt_lane_core``
-     - 25
-     - +94.1 (``update_we_i``)
-     - +94.1
+     - 24
+     - +96.9 (``kill_i``)
+     - +96.9
    * - ``olt_ctx_shared``
-     - 31
-     - +89.0 (``slot_i``)
-     - +89.0
+     - 34
+     - +139.3 (``update_i``)
+     - +139.3
    * - ``olt_loop_engine``
-     - 15
+     - 17
      - +85.1 (``dump_i``)
      - +85.1
    * - ``olt_cordic``
@@ -882,7 +882,7 @@ for ``olt_acq_control``, ``olt_acq_feed``, ``olt_acq_chain`` and
      - +671.4 (``integ_i``)
      - +425.8
    * - ``olt_acq_control``
-     - 16
+     - 17
      - +109.4 (``replay_idle_i`` to ``peak_wake_o``)
      - +109.4
    * - ``olt_acqbuf``
@@ -898,16 +898,18 @@ for ``olt_acq_control``, ``olt_acq_feed``, ``olt_acq_chain`` and
      - +445.2 (``run_i``)
      - +423.9
    * - ``olt_peak``
-     - 2
+     - 4
      - +532.7 (``wake_i``)
-     - +239.0
+     - +465.1
 
-The rows of the four loop units, ``olt_loop_engine`` and ``olt_ctx_shared``
+The rows of ``olt_regs``, ``olt_time``, ``olt_dma``, ``olt_lane_ctx_dyn``,
+``olt_lane_core``, ``olt_ctx_shared``, ``olt_loop_engine``,
+``olt_acq_control`` and ``olt_peak`` are from their netlists on the present
+RTL and table, with the entries of the registered drivers. The others are
+from earlier netlists of the same RTL, and those of the four loop units
 include the entries of the loop clock enable, which pass with at least
-+275.5 ps. The row of ``olt_lane_core`` is from its netlist before its clock
-enable became a flop and lost its entry, and ``make ports`` has not been
-run on it since. No entry fails, and every entry has a timed path. An entry without one
-fails ``make ports``. ``kill_i`` of ``olt_lane_ctx_acc`` has no entry,
++275.5 ps. No entry fails, and every entry has a timed path. An entry
+without one fails ``make ports``. ``kill_i`` of ``olt_lane_ctx_acc`` has no entry,
 because that input only clears flags that the bank assertions read, so
 synthesis removes its logic. These are synthesized netlists without
 wires, so the slack is what the layout's own wires may take. The layouts
@@ -1152,11 +1154,170 @@ Insertion delays are the mean, minimum and maximum over the clock sinks.
 The run time is the sum of the flow's steps and the memory the peak of the
 largest step.
 
+Layouts of the present RTL and port table
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These layouts were made on the RTL with the counted rewind of the code
+generator and on the port table in which every registered driver of a
+receiver entry has its own output entry. Each ran with ``make pnr
+PNR_UNITS=<unit> PNR_OUT=build/pnr PNR_CORES=<threads>`` on a machine of 8
+cores and 23 GB. ``olt_peak``, ``olt_ctx_shared`` and ``olt_lane_core`` ran
+with no other layout beside them. The smaller partitions ran one at a time
+on two cores beside one of those or beside ``olt_lane_ctx_dyn``. The run
+time is the wall-clock time of ``make pnr`` and the memory the peak of the
+detailed route. Every layout routed every net with no router DRC violation.
+
+.. list-table:: Layouts on the present RTL, ``make pnr PNR_UNITS=<unit> PNR_OUT=build/pnr PNR_CORES=<threads>``
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12 12
+
+   * - Partition
+     - Cells, utilization
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Insertion WC (ps)
+     - Insertion BC (ps)
+     - Time, memory, threads
+     - Result
+   * - ``olt_peak`` (retime)
+     - 37,545, 44 %
+     - +187.81 / +494.43
+     - +40.04 / +14.45
+     - 324.08 (71.53 to 340.49)
+     - 182.60 (44.04 to 189.18)
+     - 38 min, 13.1 GB, 6
+     - pass
+   * - ``olt_ctx_shared`` (retime)
+     - 22,891, 34 %
+     - +0.17 / +110.06
+     - +40.03 / +9.56
+     - 330.40 (257.56 to 345.23)
+     - 200.74 (173.58 to 214.55)
+     - 89 min, 21.5 GB, 4
+     - pass
+   * - ``olt_lane_core``, first
+     - 18,784, 25 %
+     - -91.65 / +109.97
+     - +29.22 / -6.82
+     - 440.33 (76.46 to 575.27)
+     - 238.64 (45.68 to 335.54)
+     - 68 min, 13.6 GB, 3
+     - fail
+   * - ``olt_lane_core``, second
+     - 18,784, 26 %
+     - -83.99 / +135.93
+     - +40.03 / -3.97
+     - 432.12 (78.73 to 566.20)
+     - 236.18 (47.61 to 338.68)
+     - 74 min, 14.0 GB, 3
+     - fail
+   * - ``olt_lane_ctx_dyn``
+     - 25,396, 31 %
+     - +2.24 / +97.20
+     - +61.44 / +20.52
+     - 317.03 (67.52 to 350.56)
+     - 175.38 (40.42 to 187.27)
+     - 53 min, 10.1 GB, 3
+     - pass
+   * - ``olt_time``
+     - 9,816, 44 %
+     - +24.43 / +203.00
+     - +63.24 / +17.89
+     - 166.39 (155.24 to 180.18)
+     - 93.33 (87.47 to 101.93)
+     - 25 min, 4.0 GB, 2
+     - pass
+   * - ``olt_regs``
+     - 1,166, 24 %
+     - +18.43 / +205.18
+     - +40.06 / +28.21
+     - 82.31 (80.83 to 84.06)
+     - 43.10 (41.83 to 44.61)
+     - 4 min, 1.3 GB, 2
+     - pass
+   * - ``olt_dma``
+     - 16,026, 45 %
+     - +89.69 / +239.43
+     - +66.70 / +6.11
+     - 385.82 (65.31 to 442.08)
+     - 207.23 (38.34 to 243.69)
+     - 52 min, 7.7 GB, 2
+     - pass
+   * - ``olt_acq_control``
+     - 11,016, 47 %
+     - +52.81 / +114.79
+     - +64.39 / +18.32
+     - 167.48 (154.08 to 177.23)
+     - 93.73 (86.21 to 102.56)
+     - 25 min, 4.2 GB, 2
+     - pass
+   * - ``olt_cordic``
+     - 8,639, 42 %
+     - +95.77 / +395.52
+     - +59.67 / +19.37
+     - 173.15 (1.65 to 178.15)
+     - 91.14 (1.65 to 96.33)
+     - 15 min, 3.0 GB, 2
+     - pass
+   * - ``olt_loop_disc``
+     - 10,268, 49 %
+     - +183.86 / +369.20
+     - +49.12 / +14.10
+     - 223.26 (4.06 to 238.03)
+     - 115.74 (4.06 to 125.48)
+     - 36 min, 5.1 GB, 2
+     - pass
+   * - ``olt_lock_cn0``
+     - 15,955, 50 %
+     - +143.89 / +333.19
+     - +50.51 / +11.53
+     - 257.08 (5.69 to 267.09)
+     - 140.41 (5.69 to 149.10)
+     - 52 min, 8.0 GB, 2
+     - pass
+   * - ``olt_loop_filter``
+     - 14,374, 50 %
+     - +158.07 / +340.41
+     - +46.72 / +16.10
+     - 240.77 (9.52 to 251.15)
+     - 132.32 (9.52 to 141.84)
+     - 47 min, 7.1 GB, 2
+     - pass
+
+``olt_peak`` and ``olt_ctx_shared`` were laid out before the last entries
+of the table were written (the hand-off done and result of ``olt_peak``,
+the staged start of ``olt_ctx_shared``, and the read slot of
+``olt_ctx_shared`` at 430 ps), so their rows give ``make pnr_retime``
+against the present table. ``olt_peak`` gave the same figures in its own
+sign-off. The own sign-off of ``olt_ctx_shared`` missed setup at WC by
+11.82 ps on 2 endpoints, from ``slot_i`` (then 640 ps) to ``lane_go_o`` and
+``lane_stop_o``. Its read slot comes from a flop of ``olt_time`` that the
+table now holds to 1,783 ps outside, so the input takes 430 ps, and the
+retime passes with ``srst_req_i`` to ``kill_o`` as its worst path
+(+0.17 ps). Its detailed route peaked at 21.5 GB with four threads, close to
+all that the machine can give one layout.
+
+``olt_lane_core`` missed in both attempts. The first (hold margin 20 ps,
+no setup margin) missed setup at WC by 91.65 ps on 4 endpoints, on the path
+from the stage 6 slot through the start refusal check to ``s6_refused_o``
+(430 ps in, 1,070 ps out), and hold at BC by 6.82 ps on 12 endpoints
+between its own flops. For the second, the four bits of the stage 6 slot
+were given 320 ps in and 1,893 ps out of ``olt_lane_ctx_dyn``, and the
+repair margins were raised to 40 ps of setup and 30 ps of hold. The refusal
+path then met setup by +15.90 ps, but the wider hold margin placed about
+330 ps of hold buffers on inputs from the context bank, and the second
+attempt missed setup at WC by 83.99 ps on 8 endpoints (from ``ctx_dyn_i``
+into ``u_out.latency_o``) and hold at BC by 3.97 ps on the armed store
+macro. ``syn/pnr/config.mk`` holds the settings of the second attempt. A
+third attempt would keep the new entries and go back to 20 ps of hold
+margin.
+
 Sign-off of the partitions
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The table gives the latest layout of every partition that passes sign-off
-on the present partitioning. Each ran alone or beside one other layout below
+The table gives the earlier layouts that passed sign-off on the present
+partitioning. Where the section above has a layout of a partition on the
+present RTL and port table, that layout replaces the row here. Each ran alone or beside one other layout below
 30,000 cells, on a machine of 8 cores and 24 GB, with ``make pnr
 PNR_UNITS=<unit> PNR_OUT=build/pnr PNR_CORES=<threads>`` pinned to three or
 six cores, while other work ran on the remaining two. Each passed in its
@@ -1957,8 +2118,9 @@ earlier run on the same RTL of those two units.
      - 5,157
      - 1.5 min, 0.41 GB
 
-Every partition is below the specification's limit of 40,000 cells, and
-all but ``olt_peak`` are below 30,000, so two of them can be laid out side
+On the present RTL the flow's synthesis gives ``olt_peak`` 37,545 cells
+(``make pnr``). Every partition is below the specification's limit of
+40,000 cells, and all but ``olt_peak`` are below 30,000, so two of them can be laid out side
 by side. The feed and the four chains come to 56,682 cells and 8,758 flops
 in all, against 51,114 cells and 8,732 flops for the array as one
 partition in the same step, because each partition is synthesized on its
@@ -2549,10 +2711,10 @@ models, and (Verilator) the packages of the testbench.
 Reduced ``olt_top``
 ^^^^^^^^^^^^^^^^^^^
 
-The netlist of the present RTL has 302,880 cells. It passes both harness
+The netlist of the present RTL has 303,355 cells. It passes both harness
 runs and the reset check. Every dump and measurement record matches the
 model bit for bit. The times are elapsed times of ``make gates_reduced``
-and then ``make gates_path_reduced`` on two cores beside other work.
+and then ``make gates_path_reduced`` on six cores beside one layout.
 
 .. list-table:: Whole reduced netlist of the present RTL
    :header-rows: 1
@@ -2561,18 +2723,18 @@ and then ``make gates_path_reduced`` on two cores beside other work.
    * - Step
      - Result
    * - Netlist (netlist step)
-     - 302,880 cells, 244 s, 1.1 GB
+     - 303,355 cells, 252 s, 1.1 GB
    * - Icarus from X (reset step)
-     - Pass, 3,600 checks of 9 outputs over 400 cycles; 22 s, 1.3 GB as
+     - Pass, 3,600 checks of 9 outputs over 400 cycles; 24 s, 1.3 GB as
        the step reports it
    * - Cells as lookup tables
-     - 60 s, 2.7 GB
+     - 67 s, 2.7 GB
    * - Verilator harness
-     - Built in 520 s, 2.6 GB
+     - Built in 591 s, 2.6 GB
    * - ``top_track`` seed 3
-     - Pass, 1,456,354 cycles in 229 s
+     - Pass, 1,456,354 cycles in 297 s
    * - ``top_gate_path`` seed 3
-     - Pass, 21,086 cycles in 3.6 s
+     - Pass, 21,086 cycles in 4.8 s
 
 The cells of the present netlist have not been counted by unit. The
 figures below come from earlier netlists of older RTL, made by the steps
