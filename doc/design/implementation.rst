@@ -661,13 +661,28 @@ loads the routed unit with its extracted parasitics and, for each corner:
 4. reports the worst setup and hold slack of that corner alone and counts
    its violating endpoints.
 
+Before the corners it checks the unit and the constraints it is timed
+with:
+
+* the cell count of the flow's synthesis (``synth_stat.txt``) against the
+  specification's limit of 40,000 cells for one layout,
+* that ``CORNERS`` holds both WC and BC,
+* that ``clk`` is on ``clk_i`` and that no clock has a period above that of
+  480 MHz,
+* a minimum and a maximum delay on every port but ``clk_i``, as the timer
+  writes them back (``signoff.sdc``),
+* OpenSTA's ``check_setup`` (unclocked registers, unconstrained endpoints,
+  combinational loops, ports without delays), which reports in the log,
+* SPEF parasitics on every driver of a net with two or more pins.
+
 It also counts the router's DRC violations (``5_route_drc.rpt``) and the
 routed and unrouted signal nets, and writes everything to ``signoff.txt``
 next to the flow's reports, with the worst paths in
 ``signoff_<corner>_setup.rpt`` and ``signoff_<corner>_hold.rpt`` and
 ``report_clock_latency`` in ``signoff_<corner>_latency.rpt``. ``make pnr``
 fails when the summary is missing or lacks the line ``result pass``. The
-script writes ``result fail`` on a missing DRC report or ``clk_io``, a
+script writes ``result fail`` when any of the checks above fails, on a
+missing or unparsed synthesis or DRC report, a missing ``clk_io``, a
 corner without a measured clock sink or timed path, an unparsable figure, a
 DRC violation, an unrouted net or a negative slack.
 
