@@ -103,6 +103,12 @@ export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks -corner_avoidan
 export ROUTING_LAYER_ADJUSTMENT = 0.10
 export FASTROUTE_TCL = $(OLT_ROOT)/syn/pnr/fastroute.tcl
 endif
+# olt_ctx_shared passes the soft reset on as the lane kill, and olt_loop_engine the CORDIC
+# requests and the committed channel, with 110 to 250 ps inside the unit, so those pins are
+# placed together (syn/pnr/pin_groups.tcl)
+ifneq ($(filter $(OLT_UNIT),olt_ctx_shared olt_loop_engine),)
+export PRE_IO_PLACEMENT_TCL = $(OLT_ROOT)/syn/pnr/pin_groups.tcl
+endif
 export MACRO_PLACE_HALO = 2 2
 # The automatic macro placer ran for 20 to 33 minutes on these units without finishing, so their
 # macros are placed in columns by a script. olt_acqbuf holds the 20 macros of olt_acq, on which it
@@ -147,6 +153,9 @@ export TNS_END_PERCENT = 100
 # and hold at BC by 6.82 ps after the detailed route, so it is repaired with wider margins
 OLT_SETUP_MARGIN_olt_lane_core = 40
 OLT_HOLD_MARGIN_olt_lane_core = 30
+# olt_ctx_shared's last layout met setup at WC by 0.17 ps against the present table, on the soft
+# reset passed on as the lane kill
+OLT_SETUP_MARGIN_olt_ctx_shared = 20
 export SETUP_SLACK_MARGIN ?= $(or $(OLT_SETUP_MARGIN_$(OLT_UNIT)),0)
 export HOLD_SLACK_MARGIN ?= $(or $(OLT_HOLD_MARGIN_$(OLT_UNIT)),20)
 
@@ -156,3 +165,14 @@ export OLT_PNR_DIR = $(OLT_ROOT)/syn/pnr
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(OLT_PNR_DIR)/cts_repair.tcl
 export OLT_CTS_MAX_BUFFER_PERCENT ?= 60
+
+# Units whose trees differ most between the corners are repaired with their port delays on the
+# clock pin of one of their own flops (syn/pnr/io_reference.tcl), after clock tree synthesis and
+# after global routing. olt_lane_core's slow-corner tree was 196 ps deeper than the fast-corner
+# mean it was repaired against, which put 7,133 hold buffers on its inputs.
+OLT_IO_REFERENCE_UNITS = olt_lane_core olt_ctx_shared olt_loop_engine
+ifneq ($(filter $(OLT_UNIT),$(OLT_IO_REFERENCE_UNITS)),)
+export OLT_IO_REFERENCE = 1
+export PRE_GLOBAL_ROUTE_TCL = $(OLT_PNR_DIR)/grt_reference.tcl
+export POST_GLOBAL_ROUTE_TCL = $(OLT_PNR_DIR)/grt_table.tcl
+endif

@@ -24,6 +24,11 @@ puts [format "pnr: clk_io source latency %.2f ps, the %s tree (%.2f to %.2f ps, 
 # Repair and legalize as the flow's step would. At the other corner the ports are repaired
 # against this corner's edge, which over-repairs input hold at WC by the difference of the
 # trees, so the resizer may add more buffers than its default limit.
+set reference [expr {[info exists ::env(OLT_IO_REFERENCE)] && $::env(OLT_IO_REFERENCE) eq "1"}]
+if {$reference} {
+  source $::env(OLT_PNR_DIR)/io_reference.tcl
+  io_to_reference [io_reference_choose]
+}
 repair_timing_helper -max_buffer_percent $::env(OLT_CTS_MAX_BUFFER_PERCENT)
 set result [catch { detailed_placement } msg]
 if { $result != 0 } {
@@ -31,3 +36,6 @@ if { $result != 0 } {
   error "Detailed placement failed in CTS: $msg"
 }
 check_placement -verbose
+if {$reference} {
+  io_to_table
+}
