@@ -152,7 +152,7 @@ export TNS_END_PERCENT = 100
 # olt_lane_core's first layout on the present RTL missed setup at WC on its start refusal check
 # and hold at BC by 6.82 ps after the detailed route, so it is repaired with wider margins
 OLT_SETUP_MARGIN_olt_lane_core = 40
-OLT_HOLD_MARGIN_olt_lane_core = 30
+OLT_HOLD_MARGIN_olt_lane_core = 40
 # olt_ctx_shared's last layout met setup at WC by 0.17 ps against the present table, on the soft
 # reset passed on as the lane kill
 OLT_SETUP_MARGIN_olt_ctx_shared = 20
