@@ -2,14 +2,16 @@
 
 # An output that a unit forms from a few inputs with little of the cycle left inside gets those
 # input pins placed next to it, so that the path inside is a short wire. Each bit of a listed
-# output is grouped with the input port bits in its fan-in.
+# output is grouped with the input port bits in its fan-in, and groups that share an input are
+# merged.
 set pin_group_outputs {
   olt_ctx_shared {kill_o}
   olt_loop_engine {cordic_req_o commit_taken_o}
 }
 
 if {[dict exists $pin_group_outputs $::env(DESIGN_NAME)]} {
-  set used [dict create]
+  # Collect the input bits in the fan-in of every output bit
+  set groups {}
   foreach name [dict get $pin_group_outputs $::env(DESIGN_NAME)] {
     set outputs [get_ports -quiet $name]
     if {[llength $outputs] == 0} {
@@ -24,18 +26,41 @@ if {[dict exists $pin_group_outputs $::env(DESIGN_NAME)]} {
           lappend inputs $start_name
         }
       }
-      if {[llength $inputs] == 0} {
-        continue
+      if {[llength $inputs] != 0} {
+        lappend groups [list $inputs [list [get_full_name $output]]]
       }
-      set pins [concat [lsort -dictionary $inputs] [list [get_full_name $output]]]
-      foreach pin $pins {
-        if {[dict exists $used $pin]} {
-          error "pin_groups.tcl: $pin is in two groups"
-        }
-        dict set used $pin 1
-      }
-      set_io_pin_constraint -group -order -pin_names $pins
-      puts "pnr: pin group [join $pins { }]"
     }
+  }
+
+  # Merge the groups that share an input
+  set merged {}
+  foreach group $groups {
+    lassign $group inputs outputs
+    set rest {}
+    foreach other $merged {
+      lassign $other other_inputs other_outputs
+      set shared 0
+      foreach pin $inputs {
+        if {$pin in $other_inputs} {
+          set shared 1
+          break
+        }
+      }
+      if {$shared} {
+        set inputs [lsort -unique [concat $inputs $other_inputs]]
+        set outputs [concat $other_outputs $outputs]
+      } else {
+        lappend rest $other
+      }
+    }
+    set merged $rest
+    lappend merged [list $inputs $outputs]
+  }
+
+  foreach group $merged {
+    lassign $group inputs outputs
+    set pins [concat [lsort -dictionary -unique $inputs] $outputs]
+    set_io_pin_constraint -group -order -pin_names $pins
+    puts "pnr: pin group [join $pins { }]"
   }
 }
