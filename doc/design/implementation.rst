@@ -651,6 +651,31 @@ then repairs and legalizes as the flow's step would. The value stays in the
 constraints that the flow writes at that step, so the repair after global
 routing sees it too. Both corners are repaired against that one value.
 
+That one value is far from the slow corner's edge where a unit's tree is
+deep. ``olt_lane_core`` was repaired against its BC mean of 303 ps while its
+WC tree averaged 499 ps, so at WC the resizer saw input hold misses of up
+to 266 ps that no neighbour would cause, and it put 7,133 hold buffers on
+the inputs, whose setup then missed at WC. The units listed in
+``OLT_IO_REFERENCE_UNITS`` (``olt_lane_core``, ``olt_ctx_shared`` and
+``olt_loop_engine``) are therefore repaired with their port delays moved
+from ``clk_io`` to ``clk`` itself, referenced to the clock pin of one of
+their own flops (``-reference_pin``), whose arrival follows the tree at each
+corner. ``syn/pnr/io_reference.tcl`` picks, after clock tree synthesis, the
+flop whose early arrival is closest to the mean insertion delay at both
+corners, reads back every port delay as the timer holds it, moves them to
+that pin for the repair and back to ``clk_io`` afterwards. The repair after
+global routing does the same from the ``PRE_GLOBAL_ROUTE_TCL`` and
+``POST_GLOBAL_ROUTE_TCL`` hooks. The constraints written with the layout
+are therefore the table's, and sign-off is unchanged. A port whose delay
+line cannot be parsed, or a missing reference, stops the flow.
+
+A unit that passes a net through with little of the cycle inside can have
+the pins of that net placed side by side. ``syn/pnr/pin_groups.tcl`` runs
+before pin placement (``PRE_IO_PLACEMENT_TCL``) for the outputs it lists and
+groups each output bit with the input port bits in its fan-in: the lane
+kill of ``olt_ctx_shared`` (with the soft reset) and the merged CORDIC
+request and committed channel of ``olt_loop_engine``.
+
 Sign-off times each corner with its own value. ``syn/pnr/signoff.tcl``
 loads the routed unit with its extracted parasitics and, for each corner:
 
@@ -706,11 +731,25 @@ DRC violation, an unrouted net or a negative slack.
    * - Maximum delays of the ports in ``port_delays``
      - The net has logic on both sides of the boundary (see `Ports with
        logic on both sides`_).
-   * - ``HOLD_SLACK_MARGIN`` of 20 ps
+   * - ``HOLD_SLACK_MARGIN`` of 20 ps (40 ps for ``olt_lane_core``)
      - A margin of the repair only, not of the sign-off. Hold is repaired
        after clock tree synthesis and after global routing, and not after
        the detailed route, which moved internal hold slack by up to 9 ps in
-       an earlier run.
+       an earlier run, and by up to 27 ps in ``olt_lane_core``.
+   * - ``SETUP_SLACK_MARGIN`` of 40 ps for ``olt_lane_core`` and 20 ps for
+       ``olt_ctx_shared`` (0 for the others)
+     - A margin of the repair only. The start refusal check of
+       ``olt_lane_core`` and the lane kill of ``olt_ctx_shared`` keep little
+       of the cycle inside the unit.
+   * - Port delays on a flop's clock pin during repair for
+       ``olt_lane_core``, ``olt_ctx_shared`` and ``olt_loop_engine``
+       (``syn/pnr/io_reference.tcl``)
+     - Their trees differ most between the corners (see above). The
+       constraints written with the layout and read by sign-off are the
+       table's.
+   * - Pin groups of ``olt_ctx_shared`` and ``olt_loop_engine``
+       (``syn/pnr/pin_groups.tcl``)
+     - Nets passed through with 110 to 250 ps inside the unit.
    * - ``CORE_UTILIZATION`` of 20 % for ``olt_regs``, 30 % for
        ``olt_codemem`` (40 % for the others)
      - The 826 ports of ``olt_regs`` need a longer die edge than its 968
@@ -1908,11 +1947,15 @@ under `Attempts with the repair against the unit's own tree`_ below.
 
 Known weaknesses of the method:
 
-* The repair sees one latency for ``clk_io`` at both corners. At WC it
-  takes the BC entry, so input hold is repaired against an edge earlier
-  than the real one by the difference of the two entries, which can add
-  hold buffers, and output hold at WC is checked against the right edge at
-  sign-off only.
+* Outside ``OLT_IO_REFERENCE_UNITS`` the repair sees one latency for
+  ``clk_io`` at both corners. At WC it takes the BC entry, so input hold is
+  repaired against an edge earlier than the real one by the difference of
+  the two entries, which can add hold buffers, and output hold at WC is
+  checked against the right edge at sign-off only. Those units passed with
+  it and were not laid out again with the reference pin.
+* The reference pin is one flop, not the mean. Its early and late arrivals
+  differ by up to about 40 ps at WC, and the repair of hold and of output
+  setup uses the early one, so it asks for a little more than sign-off.
 * The latency is the mean over the sinks. The spread of a tree (136 ps
   for ``olt_codemem`` at WC) is not added to the port paths.
 * Each neighbour's tree is taken to equal the unit's own. In the full

@@ -149,12 +149,11 @@ export CTS_ARGS = $(OLT_CTS_ARGS_$(OLT_UNIT))
 # first run. Repair hold with 20 ps of margin; a wider margin reaches thousands of
 # flop-to-flop paths and the resizer's buffer limit.
 export TNS_END_PERCENT = 100
-# olt_lane_core's first layout on the present RTL missed setup at WC on its start refusal check
-# and hold at BC by 6.82 ps after the detailed route, so it is repaired with wider margins
+# olt_lane_core lost up to 27 ps of hold slack at BC between global and detailed routing, and its
+# start refusal check has little of the cycle, so it is repaired with wider margins
 OLT_SETUP_MARGIN_olt_lane_core = 40
 OLT_HOLD_MARGIN_olt_lane_core = 40
-# olt_ctx_shared's last layout met setup at WC by 0.17 ps against the present table, on the soft
-# reset passed on as the lane kill
+# olt_ctx_shared passes the soft reset on as the lane kill with about 240 ps inside the unit
 OLT_SETUP_MARGIN_olt_ctx_shared = 20
 export SETUP_SLACK_MARGIN ?= $(or $(OLT_SETUP_MARGIN_$(OLT_UNIT)),0)
 export HOLD_SLACK_MARGIN ?= $(or $(OLT_HOLD_MARGIN_$(OLT_UNIT)),20)
