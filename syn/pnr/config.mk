@@ -129,6 +129,9 @@ OLT_MACRO_SIDES_olt_ctx_shared = both
 # left die edge, where the staging macro's pins faced its record input pins, so its macro also
 # turns its pins to the core.
 OLT_MACRO_SIDES_olt_dma = both
+# olt_lane_core's detailed route with its register files' pins facing the left die edge ended
+# with two end-of-line violations on M4 between the read data pins of one macro
+OLT_MACRO_SIDES_olt_lane_core = both
 OLT_MACRO_CHANNEL_olt_loop_engine = 10
 export OLT_MACRO_SIDES = $(or $(OLT_MACRO_SIDES_$(OLT_UNIT)),left)
 export OLT_MACRO_CHANNEL = $(or $(OLT_MACRO_CHANNEL_$(OLT_UNIT)),0)
