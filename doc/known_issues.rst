@@ -18,34 +18,38 @@ Missed targets and sizes
    * - Layout
      - ``make pnr`` lays out the block as the 19 partitions of the README,
        each below the specification's limit of 40,000 cells in the flow's
-       synthesis. 17 of them pass sign-off (README). The misses and gaps:
+       synthesis, which its sign-off now checks. All 19 pass sign-off
+       (README), but not all on layouts of this tree's flow:
 
-       * ``olt_lane_core`` missed after two attempts on the present RTL.
-         Both routed every net with no DRC violation. The first missed
-         setup at WC by 91.65 ps on the start refusal check
-         (``s6_refused_o``) and hold at BC by 6.82 ps. The second, with
-         more of the cycle for that check and wider repair margins, met
-         it but missed setup at WC by 83.99 ps on 8 endpoints behind the
-         hold buffers of its context inputs, and hold at BC by 3.97 ps on
-         one (``doc/design/implementation.rst``, Layouts of the present RTL
-         and port table).
-       * ``olt_loop_engine`` missed after two attempts on an earlier port
-         table, by 57.26 ps at WC on one endpoint that is not known, and
-         was not laid out against its present entries (``update_o`` at
-         1,783 ps and ``update_valid_o`` at 1,443 ps, which ``make ports``
-         passes by +141.5 and +457.0 ps). Its detailed route takes 17 GB,
-         so it needs the machine alone, and the time went to
-         ``olt_lane_core``.
-       * ``olt_ctx_shared`` passes only through ``make pnr_retime`` of a
-         layout made before the last entries of the table, by +0.17 ps at
-         WC (``srst_req_i`` to ``kill_o``). Its own sign-off, on the table
-         of that time, missed by 11.82 ps.
-       * ``olt_dfe``, ``olt_codemem`` and ``olt_acqbuf`` pass with layouts
-         made before their port entries, which they have not been timed
-         against, and which are not in this tree's build folder.
-       * The repair sees one corner's port latency at both corners, and
-         sign-off takes the mean insertion delay without the spread of the
-         tree.
+       * ``olt_lane_core``, ``olt_ctx_shared``, ``olt_loop_engine``,
+         ``olt_acqbuf``, ``olt_acq_feed`` and ``olt_acq_chain`` were laid
+         out with the present flow and sign-off
+         (``doc/design/implementation.rst``, Layouts with the port delays
+         on the unit's tree). ``olt_lane_core`` passed in its fourth
+         attempt on the present RTL, after the repair on a flop's clock pin
+         and after its register files turned their pins to the core.
+       * The other partitions were laid out on the present RTL before the
+         sign-off gained its checks of cell count, corners, clocks, port
+         delays, ``check_setup``, parasitics and the DRC report. Their flow
+         settings are unchanged, and the checks that do not need a routed
+         layout passed on each of them after floorplanning, but their
+         routed layouts were not signed off again. ``olt_dfe`` and
+         ``olt_codemem`` pass with layouts made before their port entries,
+         which they have not been timed against, and which are not in this
+         tree's build folder.
+       * A plain ``make pnr`` of all 19 partitions in one run was not made.
+       * The thinnest margins are the BC hold of ``olt_loop_engine``
+         (+2.59 ps) and ``olt_lane_core``'s setup at WC.
+       * Outside ``OLT_IO_REFERENCE_UNITS`` the repair sees one corner's
+         port latency at both corners. Sign-off takes the mean insertion
+         delay without the spread of the tree, one SPEF for both corners,
+         one Liberty corner for the ASAP7 macros, and does not check slew,
+         capacitance or fanout limits.
+       * ``olt_ctx_shared`` is laid out at ``Lanes = 1`` (97,498 cells at
+         full size) and the acquisition partitions at ``Cells = 64``, the
+         reduced size of their parent ``olt_acq``. ``olt_acq_control``,
+         ``olt_acq_feed`` and ``olt_peak`` would fit whole at full size
+         (10,947, 3,142 and 37,519 cells) but were not laid out so.
    * - Gate-level simulation
      - On the present RTL, the whole reduced netlist of ``make
        gates_reduced`` (``Lanes = 1``, ``Cells = 64``, 303,355 cells)
@@ -61,9 +65,10 @@ Missed targets and sizes
        synth`` does not have.
    * - CI time
      - CI is aimed at half an hour. The last ``.ci/run`` on the present RTL
-       took 38 min 6 s (2,286 s) under ``taskset -c 2,3`` while layouts ran
+       took 60 min 2 s (3,602 s) under ``taskset -c 0,1`` while layouts ran
        on the other six cores, so it is no measure of an idle machine, and
-       no run on an idle machine was made. Earlier runs on two loaded cores
+       no run on an idle machine was made. An earlier run under the same
+       kind of load took 38 min 6 s. Earlier runs on two loaded cores
        and their stage times are in ``doc/verification.rst`` (CI time).
        Most of the time is simulation of the design, and the longest runs,
        such as ``top_e1_track`` and ``top_jammer_cn0``, need their full

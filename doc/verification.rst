@@ -1994,10 +1994,12 @@ Status
 
 No test in ``dv/tests/suite.txt`` carries the known-issue flag, and every
 run must pass for CI to pass. The last ``.ci/run`` on the present RTL, in a
-clean clone with an empty ``HOME`` under ``taskset -c 2,3`` while layouts
-ran on the other cores, passed lint, elab, 127 test runs, coverage
-(98.9 % of lines, 98.1 % of branches), 121 properties and the mutants (25
-killed, 4 proved equivalent, 1 waived) in 38 min 6 s (2,286 s). The
+clean clone with an empty ``HOME`` under ``taskset -c 0,1`` while a layout
+on four threads and the flow's steps of another on one thread ran on the
+other cores, passed lint, elab, 127 test runs, coverage (98.9 % of lines,
+98.1 % of branches), 121 properties and the mutants (25 killed, 4 proved
+equivalent, 1 waived) in 60 min 2 s (3,602 s). The test runs alone took
+2,607 s. The
 figures in a row of the test plan come from the run that the row names.
 The 8 runs of ``make test_long`` passed in one ``make test_long
 TEST_JOBS=2`` run on the present RTL in 947 s, with the Python environment

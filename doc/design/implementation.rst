@@ -1196,7 +1196,8 @@ kept its entry. Its changed ports have +20.75 ps (``array_idle_i`` to
 +618.96 ps (``array_run_o``). The worst path of ``olt_lane_ctx_dyn`` now
 starts at ``s0_valid_i``, and ``s6_refused_i`` has +194.73 ps there. The
 other partitions were not timed again, because none of their entries
-changed. ``olt_lane_core`` and ``olt_peak`` have no routed layout yet.
+changed. ``olt_lane_core`` and ``olt_peak`` had no routed layout at that
+point.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1207,6 +1208,116 @@ a load average between 20 and 30. Instances exclude fill and tap cells.
 Insertion delays are the mean, minimum and maximum over the clock sinks.
 The run time is the sum of the flow's steps and the memory the peak of the
 largest step.
+
+Layouts with the port delays on the unit's tree
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These layouts were made on the present RTL and port table with the flow
+settings of this tree, the repair on a flop's clock pin for the units of
+``OLT_IO_REFERENCE_UNITS`` and the sign-off checks listed under `Port
+timing in layout`_. Each ran with ``make pnr PNR_UNITS=<unit>
+PNR_OUT=build/pnr PNR_CORES=<threads>``. For ``olt_ctx_shared``,
+``olt_lane_core`` and ``olt_loop_engine`` the steps up to placement or
+global routing ran first on one thread through the flow's own make targets
+with the same configuration, and ``make pnr`` went on from there. The time
+is the sum of the flow's steps and the memory the peak of the largest step
+(the detailed route).
+
+.. list-table:: Layouts on the present RTL with the present flow, ``make pnr PNR_UNITS=<unit> PNR_OUT=build/pnr PNR_CORES=<threads>``
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12 12
+
+   * - Partition
+     - Cells, utilization
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Insertion WC (ps)
+     - Insertion BC (ps)
+     - Time, memory, threads
+     - Result
+   * - ``olt_ctx_shared``
+     - 22,891, 32 %
+     - +14.26 / +126.81
+     - +38.19 / +8.81
+     - 329.40 (262.33 to 347.60)
+     - 200.14 (178.02 to 218.14)
+     - 131 min, 19.2 GB, 3
+     - pass
+   * - ``olt_acqbuf``
+     - 8,148, 43 %
+     - +99.16 / +425.98
+     - +60.45 / +10.00
+     - 405.24 (81.96 to 506.72)
+     - 222.99 (52.79 to 354.21)
+     - 69 min, 7.5 GB, 2
+     - pass
+   * - ``olt_acq_feed``
+     - 3,106, 56 %
+     - +54.28 / +135.31
+     - +58.37 / +15.11
+     - 173.91 (1.01 to 179.76)
+     - 85.06 (1.01 to 88.67)
+     - 17 min, 2.2 GB, 2
+     - pass
+   * - ``olt_acq_chain``
+     - 13,381, 41 %
+     - +159.49 / +328.95
+     - +58.92 / +14.67
+     - 217.31 (7.06 to 224.45)
+     - 117.18 (7.06 to 122.09)
+     - 43 min, 6.0 GB, 2
+     - pass
+   * - ``olt_lane_core``, third
+     - 18,784, 24 %
+     - +7.02 / +133.73
+     - +40.03 / +12.20
+     - 429.44 (77.03 to 589.20)
+     - 233.71 (46.21 to 362.23)
+     - 109 min, 13.4 GB, 4
+     - fail, 2 DRC violations
+   * - ``olt_lane_core``, fourth
+     - 18,784, 24 %
+     - +23.31 / +144.61
+     - +40.03 / +11.20
+     - 430.58 (78.07 to 545.65)
+     - 234.06 (47.42 to 299.90)
+     - 80 min, 13.4 GB, 5
+     - pass
+   * - ``olt_loop_engine``
+     - 33,913, 43 %
+     - +22.73 / +69.65
+     - +20.54 / +2.59
+     - 356.24 (115.11 to 388.30)
+     - 213.73 (77.53 to 252.01)
+     - 104 min, 15.1 GB, 4
+     - pass
+
+``olt_acqbuf``, ``olt_acq_feed`` and ``olt_acq_chain`` ran with the
+sign-off script before its new checks, which were then run on their routed
+layouts with the same result. Every layout above routed every net.
+
+The third layout of ``olt_lane_core`` met timing at both corners, where the
+two earlier ones missed by 91.65 and 83.99 ps, because its inputs no longer
+carry hold buffers for an edge that no neighbour gives. After clock tree
+synthesis the resizer found hold misses of at most 88 ps (the
+``fakeregfile_32x46`` macros' 50 ps hold time on inputs from the ports),
+against 266 ps when it was repaired against the BC mean alone. The detailed
+route ended its 64 iterations with two end-of-line violations on M4 between
+the read data pins of one register file, whose pins faced the left die
+edge 2 um away. The register files of ``olt_lane_core`` now turn their pins
+to the core (``OLT_MACRO_SIDES_olt_lane_core``), as those of
+``olt_ctx_shared`` and ``olt_dma`` do.
+The fourth layout, with that change and otherwise the same settings,
+routed every net with no DRC violation and passed, its worst setup path at
+WC being the start refusal check from the stage 6 slot to ``s6_refused_o``
+(+23.31 ps).
+``olt_loop_engine`` passed in its first layout against its present
+entries. Its worst setup path at WC is the committed channel passed from
+``dump_i`` to ``commit_taken_o`` (+22.73 ps), whose pins the pin groups
+placed side by side, and its worst hold path at BC ends at a register file
+of the loop state (+2.59 ps). ``olt_ctx_shared`` passed in its own
+sign-off, with the soft reset passed on as the lane kill as its worst setup
+path at WC (+14.26 ps).
 
 Layouts of the present RTL and port table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1362,9 +1473,8 @@ path then met setup by +15.90 ps, but the wider hold margin placed about
 330 ps of hold buffers on inputs from the context bank, and the second
 attempt missed setup at WC by 83.99 ps on 8 endpoints (from ``ctx_dyn_i``
 into ``u_out.latency_o``) and hold at BC by 3.97 ps on the armed store
-macro. ``syn/pnr/config.mk`` holds the settings of the second attempt. A
-third attempt would keep the new entries and go back to 20 ps of hold
-margin.
+macro. Its third and fourth layouts are described under `Layouts with the
+port delays on the unit's tree`_.
 
 Sign-off of the partitions
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1531,7 +1641,8 @@ whose lane clock enable comes from a flop of ``olt_lane_core``.
 ``olt_regs`` and ``olt_acqbuf`` pass with the layouts described below,
 whose RTL has not changed since, and ``olt_dma`` passes on the present RTL
 (`Partition layouts`_). ``olt_ctx_shared`` and ``olt_loop_engine`` missed
-after two attempts. ``olt_peak`` passed in its first attempt (``make pnr
+after two attempts in that round and pass with the layouts under `Layouts
+with the port delays on the unit's tree`_. ``olt_peak`` passed in its first attempt (``make pnr
 PNR_UNITS=olt_peak PNR_OUT=build/pnr PNR_CORES=6``, alone), 38,443 cells
 in the flow's synthesis against the limit of 40,000. Its sign-off measured
 4,740 clock arrivals against 4,739 counted sinks. The extra arrival is

@@ -9,25 +9,6 @@
 # clk_io afterwards, so that the constraints written with the layout are the table's.
 source $::env(OLT_PNR_DIR)/tree.tcl
 
-# Return the early clock arrival at every flop and macro clock pin of one corner, from the
-# capture clock of each setup check
-proc io_early_arrivals {corner} {
-  set arrivals [dict create]
-  set ends [find_timing_paths -path_delay max -corner $corner -group_path_count 1000000 \
-    -endpoint_path_count 1]
-  foreach end $ends {
-    set clock_path [$end target_clk_path]
-    if {$clock_path eq "NULL"} {
-      continue
-    }
-    set pin [get_full_name [$clock_path pin]]
-    if {![dict exists $arrivals $pin]} {
-      dict set arrivals $pin [sta::time_sta_ui [$clock_path arrival]]
-    }
-  }
-  return $arrivals
-}
-
 # Choose the reference flop and record it for the later repair steps
 proc io_reference_choose {} {
   set flops [dict create]
@@ -41,7 +22,7 @@ proc io_reference_choose {} {
       error "io_reference: insertion delay at $corner not measured"
     }
     dict set means $corner $mean
-    dict for {pin arrival} [io_early_arrivals $corner] {
+    dict for {pin arrival} [sink_arrivals $corner max] {
       if {![dict exists $flops $pin] || ![string is double -strict $arrival]} {
         continue
       }

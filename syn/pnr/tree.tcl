@@ -2,10 +2,10 @@
 
 # Read the propagated clock arrival at every register and macro clock pin of one corner. The
 # capture clock path of each hold check ends at such a pin, so every sink with a timed input
-# is seen.
-proc sink_arrivals {corner} {
+# is seen. With max, the capture clocks of the setup checks give the early arrivals instead.
+proc sink_arrivals {corner {delay min}} {
   set arrivals [dict create]
-  set ends [find_timing_paths -path_delay min -corner $corner -group_path_count 1000000 \
+  set ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1000000 \
     -endpoint_path_count 1]
   foreach end $ends {
     set clock_path [$end target_clk_path]
